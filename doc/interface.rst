@@ -1,0 +1,512 @@
+==========================================
+Sandalwood-OBB Order-Book Builder
+==========================================
+
+.. sectnum::
+
+Design
+======
+
+Sandalwood-OBB builds 16 market-by-order books from one stream of normalized
+exchange events and publishes one event record per event. Each record carries
+the top of book after the event and the price levels the event changed. The
+block holds up to 32,768 live orders, keeps the best 34 levels of every book
+side in a register ladder (32 published plus 2 reserve), and keeps every level
+within a 4,096-tick window of each side in SRAM.
+
+The block has one clock (``clk``, 400 MHz) and one active-low asynchronous
+reset (``rst_n``). All ports are synchronous to ``clk``.
+
+.. code-block:: text
+
+   s_axis --> ingress --> ordtab --> sched/ladder/deep --> egress --> m_axis
+              seq, stale,  order      level pipeline        records
+              epoch        table
+   APB ----> regs (control, status, stale bits, errors, counters, irq)
+
+Ports
+=====
+
+The ports are listed in the table below.
+
+==================  =====  =====  ================================================
+Port                Dir    Width  Description
+==================  =====  =====  ================================================
+clk                 in     1      Core clock
+rst_n               in     1      Asynchronous reset, active low
+s_axis_tvalid       in     1      Input event beat valid
+s_axis_tready       out    1      Input event beat ready
+s_axis_tdata        in     256    Input event beat
+m_axis_tvalid       out    1      Output record beat valid
+m_axis_tready       in     1      Output record beat ready
+m_axis_tdata        out    256    Output record beat
+m_axis_tlast        out    1      Last beat of a record
+psel                in     1      APB select
+penable             in     1      APB enable
+pwrite              in     1      APB write
+paddr               in     12     APB byte address
+pwdata              in     32     APB write data
+pstrb               in     4      APB write strobes
+pprot               in     3      APB protection (ignored)
+pready              out    1      APB ready
+prdata              out    32     APB read data
+pslverr             out    1      APB error
+irq                 out    1      Interrupt, level, active high
+==================  =====  =====  ================================================
+
+The input carries no TLAST. Every input beat is one event. Every output record
+is one packet of one or two beats with TLAST on its last beat.
+
+Input Event
+===========
+
+Beat Layout
+-----------
+
+Every event is one 256-bit beat with the fields in the table below. Reserved
+bits are ignored.
+
+===========  =========  =======================================================
+Bits         Field      Description
+===========  =========  =======================================================
+2:0          type       Event type, see the next table
+7:3          reserved
+11:8         book       Book number, 0 to 15
+15:12        reserved
+16           side       0 bid, 1 ask; used by add only
+31:17        reserved
+95:32        order_id   Order ID
+127:96       price      Signed absolute price in ticks
+159:128      quantity   New size for add and modify, traded size for execute
+191:160      sequence   Per-book sequence number
+255:192      timestamp  Exchange timestamp, copied to the record
+===========  =========  =======================================================
+
+The type encoding is given in the table below.
+
+=====  ========  ==================================================
+Code   Type      Fields used
+=====  ========  ==================================================
+1      add       book, side, order_id, price, quantity, sequence
+2      modify    book, order_id, price, quantity, sequence
+3      delete    book, order_id, sequence
+4      execute   book, order_id, quantity, sequence
+5      clear     book
+0,6,7  undefined book, sequence
+=====  ========  ==================================================
+
+A modify gives the order's new price and new quantity and keeps its side.
+Delete and execute take side and price from the order table.
+
+Flow Control
+------------
+
+The block starts at most one event every 2 cycles, on cycles of even phase of
+an internal free-running phase bit. A beat accepted in cycle *a* starts in
+cycle *a* + 1 or *a* + 2. ``s_axis_tready`` is driven from a flop. It stays
+high while beats arrive no faster than one every 2 cycles and the output is
+not backpressured. A faster burst drops ``s_axis_tready`` until the waiting
+beat has started. ``s_axis_tready`` is low while ``rst_n`` is low and during
+post-reset initialization (section 9).
+
+An event is started only when the output queue can take its whole record, so
+output backpressure reaches the input as ``s_axis_tready`` low. No event is
+lost or duplicated because of backpressure.
+
+Output Records
+==============
+
+Every accepted beat yields exactly one event record. An event record is one
+beat (top of book) or two beats (top of book, then level delta). Records of one
+book leave in the order their beats were accepted. Records of different books
+may leave in any order relative to each other, so a consumer must order by
+book. The snapshot records of section 5.4 share the stream.
+
+Top-of-Book Beat
+----------------
+
+Beat 0 of every event record has the layout in the table below. Prices are
+absolute signed ticks.
+
+========  ============  =========================================================
+Bits      Field         Description
+========  ============  =========================================================
+2:0       kind          1 (top of book)
+5:3       event_type    Type field of the event beat
+6         side          Event side (section 4.4)
+10:7      book          Book number
+11        stale         Book is stale after this event
+12        crossed       Both sides valid and bid_price >= ask_price
+13        rejected      Event was dropped and changed nothing
+14        bid_valid     Bid side has a level
+15        ask_valid     Ask side has a level
+31:16     best_count    Order count of the event side's best level, 0 if none
+63:32     sequence      Sequence field of the event beat
+127:64    timestamp     Timestamp field of the event beat
+159:128   bid_price     Best bid price, 0 when bid_valid is 0
+191:160   bid_qty       Best bid quantity, 0 when bid_valid is 0
+223:192   ask_price     Best ask price, 0 when ask_valid is 0
+255:224   ask_qty       Best ask quantity, 0 when ask_valid is 0
+========  ============  =========================================================
+
+The top of book is the state after the event. A rejected event reports the
+book as it stands. A clear reports both sides empty.
+
+Level-Delta Beat
+----------------
+
+Beat 1 is present when an applied event changed a level other than the event
+side's best level after the event. Its layout is given in the table below.
+
+========  ============  =========================================================
+Bits      Field         Description
+========  ============  =========================================================
+2:0       kind          2 (level delta)
+4:3       num_levels    1 or 2
+5         side          Event side
+9:6       book          Book number
+31:10     reserved      0
+63:32     sequence      Sequence field of the event beat
+95:64     price0        Price of the first changed level
+127:96    qty0          Its quantity after the event, 0 if the level is gone
+143:128   count0        Its order count after the event, 0 if the level is gone
+159:144   reserved      0
+191:160   price1        Second changed level, as above; 0 when num_levels is 1
+223:192   qty1
+239:224   count1
+255:240   reserved      0
+========  ============  =========================================================
+
+An event changes one level, or two for a modify that changes the price. The
+delta lists the changed levels in the order of section 4.3 (the old price of a
+modify first) and leaves out the level whose price equals the event side's best
+price after the event, because beat 0 carries it in full. An add, an execute or
+a delete at the touch that leaves the level in place therefore yields one beat.
+An event that empties the best level yields two, the second naming the emptied
+level with quantity and count 0.
+
+Snapshot Records
+----------------
+
+A snapshot walks one book and sends one record per level from the touch
+outward, bids then asks, between a begin and an end record. Each snapshot
+record is one beat with TLAST set. The layouts are given in the table below.
+
+==========  ========  ===========  =============================================
+Kind        Bits      Field        Description
+==========  ========  ===========  =============================================
+3 begin     2:0       kind         3
+            10:7      book
+            63:32     sequence     Sequence of the book's last accepted event
+4 level     2:0       kind         4
+            6         side
+            10:7      book
+            31:16     count        Order count
+            63:32     price
+            95:64     qty
+            111:96    index        Position from the touch, 0 first
+5 end       2:0       kind         5
+            10:7      book
+            63:32     sequence     As in the begin record
+            111:96    bid_levels   Number of bid level records sent
+            127:112   ask_levels   Number of ask level records sent
+==========  ========  ===========  =============================================
+
+All other bits are 0. The snapshot walk is not built yet (section 10).
+
+Event Processing
+================
+
+Checks
+------
+
+Each event goes through the checks below, in order. The first that applies
+decides the event.
+
+1. A clear is always applied (section 4.5).
+2. An event of a stale book is dropped: ``rejected`` and ``stale`` are set.
+3. The sequence is checked. The first event of a book after reset or after a
+   clear arms the book with its own sequence. Afterwards each event must carry
+   the previous event's sequence plus one (modulo 2^32). A mismatch is a gap:
+   the event is dropped, the book becomes stale and ERR_SEQ_GAP counts. Every
+   non-clear event that passes this check advances the expected sequence,
+   including one dropped by a later check.
+4. An undefined type is dropped and counted as ERR_TYPE. The book stays valid.
+5. The order-table checks of section 4.2 and the window check of section 4.6.
+
+Order Table
+-----------
+
+Orders are keyed by book and order ID. An add of an order ID that is live in
+the same book is dropped with ERR_DUP_ADD. A modify, delete or execute of an
+order ID that is not live is dropped with ERR_UNKNOWN. An add or modify with
+quantity 0, and an execute with quantity 0, is dropped with ERR_ZERO_QTY. Each
+of these makes the book stale.
+
+An execute of more than the remaining quantity removes the order, applies the
+remaining quantity to the level, and makes the book stale with ERR_OVER_EXEC.
+This event is applied, so ``rejected`` is 0.
+
+The table is two halves of 8,192 sets of four ways, plus a 16-entry stash.
+Each order may live in one set of each half or in the stash. The candidate set
+in half 0 is ``h0`` and in half 1 is ``h1``, computed from the book *b* and the
+order ID *x* as follows (``^`` is XOR, ``{}`` concatenation, indices are bit
+positions)::
+
+   fold(v) = v[12:0] ^ v[25:13] ^ v[38:26] ^ v[51:39] ^ {0, v[63:52]}
+   h0      = fold(x) ^ {b[3:0], 9'b0}
+   m       = x ^ (x << 23) ^ (x >> 17)              (64-bit shifts)
+   h1      = fold(m) ^ {b[0], b[1], b[2], b[3], 9'b0} ^ 13'h1A5B
+
+A way or stash entry is live when it is valid and its epoch equals its book's
+current epoch (section 4.5). An add is placed in the candidate set with fewer
+live ways, in half 0 on a tie, in its lowest-numbered free way. When both
+candidate sets are full it goes to the lowest-numbered free stash entry. When
+the stash is also full the add is dropped, the book becomes stale and the
+sticky ERR_STASH_FULL is set. An order keeps its place until it is deleted,
+fully executed or its book is cleared, including across modifies.
+
+Level Changes
+-------------
+
+Each applied event changes one or two levels of the order's side. A level's
+quantity is the sum of its live orders' quantities and its count is their
+number. The changes are listed in the table below for an order of quantity
+*q* at price *p*.
+
+=================================  ============================================
+Event                              Changes, in order
+=================================  ============================================
+add of *q'* at *p'*                level *p'*: quantity + *q'*, count + 1
+modify to *q'* at *p' = p*         level *p*: quantity + *q'* - *q*
+modify to *q'* at *p'* != *p*      level *p*: quantity - *q*, count - 1;
+                                   then level *p'*: quantity + *q'*, count + 1
+delete                             level *p*: quantity - *q*, count - 1
+execute of *e* < *q*               level *p*: quantity - *e*
+execute of *e* >= *q*              level *p*: quantity - *q*, count - 1
+=================================  ============================================
+
+A level exists while its count is above 0. If a level's quantity would exceed
+2^32 - 1 the quantity wraps modulo 2^32, the event is applied, and the book
+becomes stale with the sticky ERR_QTY_OVF.
+
+Event Side
+----------
+
+The ``side`` field of an event record is the beat's side for an add, the
+order's side for a modify, delete or execute that found its order, and the
+beat's side otherwise.
+
+Clear
+-----
+
+A clear empties both sides of its book, forgets every order of the book,
+clears the book's stale flag, and disarms its sequence check. It increments
+the book's 4-bit epoch, so every way of the book becomes free at once. Events
+of the book that follow the clear see the empty book. The clear's own record
+has both sides invalid, ``best_count`` 0, and ``stale`` and ``rejected`` 0.
+
+Window
+------
+
+Inside the block a price is turned into a 33-bit signed key in which a smaller
+key is a better price: an ask's key is its price and a bid's key is minus its
+price. Each book side has a window of 4,096 keys starting at its anchor *A*, a
+multiple of 64. A side with no level has no anchor. The first level created on
+a side with no anchor sets *A* = floor64(*k*) - 320, where *k* is that level's
+key and floor64 rounds down to a multiple of 64. A side that becomes empty after
+an event loses its anchor.
+
+Every key an event would change is checked against its side's anchor as it
+stands before the event. Until anchor sliding is built, a key outside
+[*A*, *A* + 4,095] drops the whole event with ERR_WINDOW and makes the book
+stale. The guard band (keys *A* + 256 to *A* + 511) has no effect yet.
+
+Stale Books
+-----------
+
+A stale book changes nothing until a clear. Errors found in any unit apply to
+the event that raised them and to every later event of the book, in the order
+of acceptance.
+
+Errors
+======
+
+The errors are listed in the table below. Every error sets its bit in
+ERR_STATUS and increments its counter. No error changes another book.
+
+====  ===============  ====================================  =====================
+Bit   Name             Case                                  Action
+====  ===============  ====================================  =====================
+1     ERR_SEQ_GAP      Sequence mismatch                     Dropped, book stale
+2     ERR_TYPE         Undefined type                        Dropped
+3     ERR_DUP_ADD      Add of a live order ID                Dropped, book stale
+4     ERR_UNKNOWN      Modify, delete, execute of no order   Dropped, book stale
+5     ERR_ZERO_QTY     Add, modify or execute of quantity 0  Dropped, book stale
+6     ERR_OVER_EXEC    Execute above remaining quantity      Order removed, stale
+7     ERR_STASH_FULL   Both sets and stash full              Dropped, book stale
+8     ERR_OVF_FULL     Overflow store full (not built)       Level dropped, stale
+9     ERR_QTY_OVF      Level quantity above 2^32 - 1         Applied, book stale
+10    ERR_WINDOW       Key outside the window                Dropped, book stale
+11    ERR_SNAP_BUSY    Snapshot request while one runs       Request ignored
+====  ===============  ====================================  =====================
+
+An event of a stale book that is dropped for that reason raises no error.
+
+Registers
+=========
+
+The APB port is APB4 with 32-bit data. Every register is 32 bits at a
+word-aligned byte address. ``pready`` is high in the access phase, so every
+access takes two cycles. An access to an unmapped address returns
+``pslverr`` high and reads 0. Writes to read-only registers are ignored
+without error. Byte strobes are honoured for RW registers. The register map is
+given in the table below. Registers marked *planned* read 0 and ignore writes
+until their feature is built.
+
+=======  ===============  ====  ==============================================
+Offset   Name             Type  Description
+=======  ===============  ====  ==============================================
+0x000    ID               RO    0x5344_5742
+0x004    VERSION          RO    0x0001_0000
+0x008    STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE (planned),
+                                [2] CLEAR_WAIT (planned)
+0x00C    STALE            RO    [15:0] stale flag per book
+0x010    ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 6
+0x014    IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
+0x018    IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
+0x01C    COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every counter
+0x020    SNAP_CTRL        RW    [3:0] book, [8] start (planned)
+0x024    SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
+0x028    OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
+0x02C    STASH_LEVEL      RO    [4:0] occupancy, [20:16] high water
+0x030    SCRUB_STATUS     RO    [15:0] completed passes (planned)
+0x034    EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
+0x038    EPOCH_HI         RO    Epochs of books 8 to 15, 4 bits each
+0x040    CNT_EVENTS       RO    Accepted input beats
+0x044    CNT_RECORDS      RO    Event records sent
+0x048    CNT_ADD          RO    Applied adds
+0x04C    CNT_MODIFY       RO    Applied modifies
+0x050    CNT_DELETE       RO    Applied deletes
+0x054    CNT_EXECUTE      RO    Applied executes
+0x058    CNT_CLEAR        RO    Clears
+0x05C    CNT_REFILL       RO    Refill searches issued
+0x060+4n CNT_ERR[n]       RO    Error counter for bit *n*, *n* = 1 to 11
+0x090    CNT_SLIDE        RO    Anchor slides (planned)
+0x094    CNT_SNAPSHOT     RO    Completed snapshots (planned)
+=======  ===============  ====  ==============================================
+
+Counters are 32 bits and wrap. An ERR_STATUS bit and its counter are updated
+when the record of the event that raised the error is queued. ``irq`` is high while IRQ_STATUS is not
+0. When a W1C write and a new error of the same bit meet in one cycle, the bit
+stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter
+becomes 0.
+
+Reset and Initialization
+========================
+
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
+``pslverr`` and ``irq`` are low and every register holds its reset value (0
+except ID and VERSION). After ``rst_n`` rises the order table writes every set
+invalid, which takes 8,192 cycles, then STATUS.INIT_DONE rises and
+``s_axis_tready`` rises in the next cycle. APB accesses are served from the
+first cycle after reset. Every book starts empty, valid, disarmed and at epoch
+0. The level store and leaf bitmap need no initialization.
+
+Reset is asynchronous on assertion and must be released synchronously to
+``clk``. A reset in the middle of traffic drops every event in flight and every
+record not yet sent.
+
+Shared Resources
+================
+
+The table below states the outcome where two requests can meet on one address
+or resource.
+
+===================================  ============================================
+Requests                             Outcome
+===================================  ============================================
+Two events on one order ID           The later event sees the earlier one's
+                                     table write, at any distance
+Two events on one order-table set    As above, per set
+Two events on one level              The later sees the earlier's result
+Event and refill on one book side    The refill's levels reflect every event
+                                     accepted before the refill is appended
+Clear and refill of one book         The refill is cancelled
+ERR_STATUS W1C and a new error       The bit stays set
+COUNTER_CLEAR and an increment       The counter becomes 0
+APB read and counter increment       The read returns the value before the
+                                     increment
+===================================  ============================================
+
+Pipeline
+========
+
+Stage Plan
+----------
+
+An event is started in cycle *S*, of even phase. The stages are listed in the
+table below. An event's record reaches ``m_axis`` at *S* + 7, or *S* + 8 for a
+modify whose two levels both lie below the ladder, so an event that waits one
+cycle to start is published 9 or 10 cycles after its beat was accepted. The
+top-level tests measure this from the accepting cycle to the cycle in which
+beat 0 is valid.
+
+======  =========  ============================================================
+Cycle   Unit       Work
+======  =========  ============================================================
+S       ingress    Decode, stale and sequence checks, epoch, set hashes
+S+1     ordtab     Both halves read, stash compare
+S+2     ordtab     Way match, placement, level changes formed; book's ladders
+                   selected
+S+3     ladder     Window check, compare and shift, write back, new tops
+S+4     deep       Level and leaf read for the first change below the ladder
+S+5     deep       Level update; second read for a modify
+S+6     egress     Record built and queued
+S+7     egress     Beat 0 valid
+======  =========  ============================================================
+
+Issue Slots
+-----------
+
+Each event uses one ladder pass, in the odd cycle *S* + 3. The even cycles
+are left to refills, and later to slides and snapshot steps. A modify that
+changes the price makes one ladder pass that removes the old level and inserts
+the new one together. The table below gives the store accesses of each event.
+
+=====================  ============  =============  ===========================
+Event                  Ladder pass   Level reads    Level and leaf writes
+=====================  ============  =============  ===========================
+add, delete, execute   1             0 or 1         1
+modify, same price     1             0 or 1         1
+modify, new price      1             0 to 2         2
+clear                  1             0              summary bits only
+dropped event          1             0              0
+=====================  ============  =============  ===========================
+
+A level read is needed only for a level below the ladder, because the ladder
+supplies the old value of every level it holds. An event that empties a
+ladder level needs at most one read, which leaves a read slot in its frame for
+the refill.
+
+Refill
+------
+
+Each book side holds up to 34 levels. The ladder is exact up to a horizon key:
+every level at or better than the horizon is in the ladder. While fewer than
+34 levels are held and levels may exist below the horizon, the refill searches
+the occupancy bitmap after the horizon and appends up to two levels per
+search. Level 32 is refilled at once from the reserve, and the reserve within
+8 cycles.
+
+Not Yet Built
+=============
+
+The features below are specified in outline and not built. Their registers
+read as section 7 says.
+
+* Anchor sliding and the overflow store. Until they are built a key outside
+  the window is an ERR_WINDOW error.
+* The epoch scrubber. Until it is built a book's epoch must not be reused, so
+  a book supports 15 clears after reset.
+* The snapshot walk.
