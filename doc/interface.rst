@@ -247,6 +247,12 @@ An execute of more than the remaining quantity removes the order, applies the
 remaining quantity to the level, and makes the book stale with ERR_OVER_EXEC.
 This event is applied, so ``rejected`` is 0.
 
+The order-table checks apply in this order: unknown order ID or duplicate add,
+then zero quantity, then a full stash. An add or modify that passes them and
+is then dropped by the window check (section 4.6) still leaves its entry in the
+table. Its book is stale by then, so the entry shows only in the table's
+occupancy until the book is cleared.
+
 The table is two halves of 8,192 sets of four ways, plus a 16-entry stash.
 Each order may live in one set of each half or in the stash. The candidate set
 in half 0 is ``h0`` and in half 1 is ``h1``, computed from the book *b* and the
@@ -286,7 +292,8 @@ execute of *e* < *q*               level *p*: quantity - *e*
 execute of *e* >= *q*              level *p*: quantity - *q*, count - 1
 =================================  ============================================
 
-A level exists while its count is above 0. If a level's quantity would exceed
+A level exists while its count is above 0. A level holds at most 65,535
+orders, because its count field is 16 bits. If a level's quantity would exceed
 2^32 - 1 the quantity wraps modulo 2^32, the event is applied, and the book
 becomes stale with the sticky ERR_QTY_OVF.
 
@@ -352,6 +359,8 @@ Bit   Name             Case                                  Action
 ====  ===============  ====================================  =====================
 
 An event of a stale book that is dropped for that reason raises no error.
+An event raises at most one error, the first that applies in the order of
+section 4.1.
 
 Registers
 =========
@@ -379,7 +388,7 @@ Offset   Name             Type  Description
 0x020    SNAP_CTRL        RW    [3:0] book, [8] start (planned)
 0x024    SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
 0x028    OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
-0x02C    STASH_LEVEL      RO    [4:0] occupancy, [20:16] high water
+0x02C    STASH_LEVEL      RO    [4:0] live entries, [20:16] high water
 0x030    SCRUB_STATUS     RO    [15:0] completed passes (planned)
 0x034    EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
 0x038    EPOCH_HI         RO    Epochs of books 8 to 15, 4 bits each
@@ -396,7 +405,9 @@ Offset   Name             Type  Description
 0x094    CNT_SNAPSHOT     RO    Completed snapshots (planned)
 =======  ===============  ====  ==============================================
 
-Counters are 32 bits and wrap. An ERR_STATUS bit and its counter are updated
+Counters are 32 bits and wrap. A high-water field keeps the highest value
+seen since reset. An entry of the stash stops being live when its order leaves
+or its book is cleared. An ERR_STATUS bit and its counter are updated
 when the record of the event that raised the error is queued. ``irq`` is high while IRQ_STATUS is not
 0. When a W1C write and a new error of the same bit meet in one cycle, the bit
 stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter

@@ -281,6 +281,7 @@ package sdw_pkg;
     logic    in_ladder;  // applied to the ladder; store write needs no read
     logic    created;
     logic    emptied;
+    logic    qty_wrap;   // quantity passed 2^32 - 1
     qty_t    qty;        // level after the change, when in_ladder
     count_t  count;
   } ladder_change_result_t;
@@ -358,6 +359,48 @@ package sdw_pkg;
     logic         applied;
     error_e       error;
   } record_report_t;
+
+
+  // ---------------------------------------------------------------------------
+  // Overflow store
+  // ---------------------------------------------------------------------------
+  localparam int unsigned OvfIdxW     = 8;
+  localparam int unsigned OvfLatency  = 2;
+
+  typedef enum logic [2:0] {
+    OvfNone   = 3'd0,
+    OvfUpdate = 3'd1,   // apply a change, creating or removing the level
+    OvfInsert = 3'd2,   // spill a whole level that is not present
+    OvfFind   = 3'd3,   // first two levels after a key
+    OvfTake   = 3'd4,   // first level after a key, removed
+    OvfClear  = 3'd5    // every level of one book
+  } ovf_op_kind_e;
+
+  typedef struct packed {
+    ovf_op_kind_e   kind;
+    book_side_t     book_side;
+    key_t           key;        // change key, spill key, or search start (exclusive)
+    key_t           limit;      // Find and Take return only keys below this
+    delta_qty_t     dqty;
+    logic [1:0]     dcount;
+    qty_t           qty;        // spilled level
+    count_t         count;
+  } ovf_op_t;
+
+  typedef struct packed {
+    logic        valid;
+    ovf_op_kind_e kind;
+    book_side_t  book_side;
+    logic        found;       // Update: level existed. Find/Take: at least one level
+    logic        created;
+    logic        emptied;
+    logic        qty_wrap;
+    logic        full;        // Update or Insert needed a free entry and none was left
+    logic [1:0]  num_levels;  // Find: 0 to 2, Take: 0 or 1
+    logic        exhausted;   // Find/Take: no level of the side after those returned, below limit
+    level_t      level0;      // Update: level after the change. Find/Take: first level
+    level_t      level1;      // Find: second level
+  } ovf_result_t;
 
   // ---------------------------------------------------------------------------
   // Helpers

@@ -1,0 +1,1967 @@
+/* =============================================================================
+ * sdw_model.c : order-book reference model and event generator
+ * ============================================================================= */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "sdw_model.h"
+
+/* -----------------------------------------------------------------------------
+ * Sizes and encodings
+ * -------------------------------------------------------------------------- */
+#define NUM_BOOKS      16
+#define NUM_SIDES      2
+#define NUM_HALVES     2
+#define NUM_SETS       8192
+#define NUM_WAYS       4
+#define STASH_SIZE     16
+#define PLACE_STASH    (NUM_HALVES * NUM_SETS * NUM_WAYS)
+#define NUM_ERRORS     12
+#define MAX_CLEARS     15
+
+#define WINDOW_KEYS    4096
+#define ANCHOR_STEP    64
+#define ANCHOR_OFFSET  320
+#define GUARD_LOW      256
+#define GUARD_HIGH     511
+
+#define EV_NONE        0
+#define EV_ADD         1
+#define EV_MODIFY      2
+#define EV_DELETE      3
+#define EV_EXECUTE     4
+#define EV_CLEAR       5
+
+#define BID            0
+#define ASK            1
+
+#define REC_TOP        1
+#define REC_DELTA      2
+
+#define REG_ID           0x000
+#define REG_VERSION      0x004
+#define REG_STALE        0x00C
+#define REG_ERR_STATUS   0x010
+#define REG_OVF_LEVEL    0x028
+#define REG_STASH_LEVEL  0x02C
+#define REG_SCRUB_STATUS 0x030
+#define REG_EPOCH_LO     0x034
+#define REG_EPOCH_HI     0x038
+#define REG_CNT_SLIDE    0x090
+#define REG_CNT_SNAPSHOT 0x094
+#define REG_SNAP_STATUS  0x024
+
+#define ID_VALUE       0x53445742u
+#define VERSION_VALUE  0x00010000u
+
+/* -----------------------------------------------------------------------------
+ * Model state
+ * -------------------------------------------------------------------------- */
+typedef struct {
+  int64_t  key;
+  uint32_t qty;
+  uint32_t count;
+} level_t;
+
+/* Sorted by descending key, so the best level sits at the end */
+typedef struct {
+  level_t *items;
+  int      size;
+  int      capacity;
+} level_list_t;
+
+typedef struct {
+  uint64_t id;
+  int32_t  price;
+  uint32_t qty;
+  int32_t  place;
+  int32_t  tag;
+  uint8_t  side;
+  uint8_t  used;
+} order_t;
+
+typedef struct {
+  order_t *slots;
+  uint32_t mask;
+  int      size;
+} order_map_t;
+
+typedef struct {
+  uint64_t id;
+  uint8_t  valid;
+  uint8_t  epoch;
+  uint8_t  book;
+} way_t;
+
+typedef struct {
+  int          armed;
+  uint32_t     expected;
+  int          stale;
+  int          epoch;
+  order_map_t  orders;
+  level_list_t levels[NUM_SIDES];
+  int          anchored[NUM_SIDES];
+  int64_t      anchor[NUM_SIDES];
+} book_state_t;
+
+typedef struct {
+  book_state_t books[NUM_BOOKS];
+  way_t        ways[NUM_HALVES][NUM_SETS][NUM_WAYS];
+  way_t        stash[STASH_SIZE];
+  uint32_t     err_count[NUM_ERRORS];
+  uint32_t     err_status;
+  uint32_t     cnt_events;
+  uint32_t     cnt_records;
+  uint32_t     cnt_add;
+  uint32_t     cnt_modify;
+  uint32_t     cnt_delete;
+  uint32_t     cnt_execute;
+  uint32_t     cnt_clear;
+  int          stash_high;
+} model_t;
+
+typedef struct {
+  int      type;
+  int      book;
+  int      side;
+  uint64_t id;
+  int32_t  price;
+  uint32_t qty;
+  uint32_t seq;
+  uint64_t stamp;
+} event_in_t;
+
+typedef struct {
+  int     side;
+  int64_t key;
+  int64_t dqty;
+  int     dcount;
+} change_t;
+
+static model_t *model_main;
+
+/* -----------------------------------------------------------------------------
+ * Keys
+ * -------------------------------------------------------------------------- */
+static int64_t price_key(int side, int32_t price)
+{
+  return side == ASK ? (int64_t)price : -(int64_t)price;
+}
+
+static int32_t key_price(int side, int64_t key)
+{
+  return (int32_t)(side == ASK ? key : -key);
+}
+
+static int64_t floor_step(int64_t key)
+{
+  int64_t rem = key % ANCHOR_STEP;
+
+  if (rem < 0)
+    rem += ANCHOR_STEP;
+  return key - rem;
+}
+
+/* -----------------------------------------------------------------------------
+ * Order map
+ * -------------------------------------------------------------------------- */
+static uint32_t mix_id(uint64_t id)
+{
+  id ^= id >> 33;
+  id *= 0xff51afd7ed558ccdull;
+  id ^= id >> 33;
+  id *= 0xc4ceb9fe1a85ec53ull;
+  id ^= id >> 33;
+  return (uint32_t)id;
+}
+
+static void map_init(order_map_t *map, uint32_t capacity)
+{
+  map->slots = (order_t *)calloc(capacity, sizeof(order_t));
+  if (!map->slots) {
+    fprintf(stderr, "sdw_model: out of memory\n");
+    abort();
+  }
+  map->mask = capacity - 1;
+  map->size = 0;
+}
+
+static void map_free(order_map_t *map)
+{
+  free(map->slots);
+  map->slots = NULL;
+  map->size  = 0;
+}
+
+static order_t *map_find(const order_map_t *map, uint64_t id)
+{
+  uint32_t index = mix_id(id) & map->mask;
+
+  while (map->slots[index].used) {
+    if (map->slots[index].id == id)
+      return &map->slots[index];
+    index = (index + 1) & map->mask;
+  }
+  return NULL;
+}
+
+static order_t *map_insert(order_map_t *map, uint64_t id);
+
+static void map_grow(order_map_t *map)
+{
+  order_map_t old = *map;
+  uint32_t    index;
+
+  map_init(map, (old.mask + 1) * 2);
+  for (index = 0; index <= old.mask; index++) {
+    if (old.slots[index].used) {
+      order_t *entry = map_insert(map, old.slots[index].id);
+      *entry = old.slots[index];
+    }
+  }
+  free(old.slots);
+}
+
+static order_t *map_insert(order_map_t *map, uint64_t id)
+{
+  uint32_t index;
+
+  if ((uint32_t)(map->size + 1) * 2 > map->mask + 1)
+    map_grow(map);
+
+  index = mix_id(id) & map->mask;
+  while (map->slots[index].used)
+    index = (index + 1) & map->mask;
+
+  memset(&map->slots[index], 0, sizeof(order_t));
+  map->slots[index].id   = id;
+  map->slots[index].used = 1;
+  map->size++;
+  return &map->slots[index];
+}
+
+/* Backward-shift removal keeps every probe chain unbroken without tombstones */
+static void map_remove(order_map_t *map, order_t *entry)
+{
+  uint32_t hole = (uint32_t)(entry - map->slots);
+  uint32_t next = hole;
+
+  map->slots[hole].used = 0;
+  map->size--;
+
+  for (;;) {
+    uint32_t home;
+
+    next = (next + 1) & map->mask;
+    if (!map->slots[next].used)
+      break;
+
+    home = mix_id(map->slots[next].id) & map->mask;
+    if (((next - home) & map->mask) >= ((next - hole) & map->mask)) {
+      map->slots[hole]      = map->slots[next];
+      map->slots[next].used = 0;
+      hole                  = next;
+    }
+  }
+}
+
+/* -----------------------------------------------------------------------------
+ * Level lists
+ * -------------------------------------------------------------------------- */
+static int level_search(const level_list_t *list, int64_t key)
+{
+  int low  = 0;
+  int high = list->size - 1;
+
+  while (low <= high) {
+    int middle = (low + high) / 2;
+
+    if (list->items[middle].key == key)
+      return middle;
+    if (list->items[middle].key > key)
+      low = middle + 1;
+    else
+      high = middle - 1;
+  }
+  return -low - 1;
+}
+
+static const level_t *level_best(const level_list_t *list)
+{
+  return list->size ? &list->items[list->size - 1] : NULL;
+}
+
+static const level_t *level_at(const level_list_t *list, int index)
+{
+  if (index < 0 || index >= list->size)
+    return NULL;
+  return &list->items[list->size - 1 - index];
+}
+
+/* Returns 1 when the quantity wrapped */
+static int level_apply(level_list_t *list, int64_t key, int64_t dqty, int dcount)
+{
+  int     position = level_search(list, key);
+  int64_t quantity;
+  int     wrapped;
+
+  if (position < 0) {
+    position = -position - 1;
+    if (list->size == list->capacity) {
+      list->capacity = list->capacity ? list->capacity * 2 : 64;
+      list->items    = (level_t *)realloc(list->items, (size_t)list->capacity * sizeof(level_t));
+      if (!list->items) {
+        fprintf(stderr, "sdw_model: out of memory\n");
+        abort();
+      }
+    }
+    memmove(&list->items[position + 1], &list->items[position],
+            (size_t)(list->size - position) * sizeof(level_t));
+    list->items[position].key   = key;
+    list->items[position].qty   = 0;
+    list->items[position].count = 0;
+    list->size++;
+  }
+
+  quantity = (int64_t)list->items[position].qty + dqty;
+  wrapped  = quantity < 0 || quantity > (int64_t)UINT32_MAX;
+  list->items[position].qty = (uint32_t)quantity;
+  list->items[position].count += (uint32_t)dcount;
+
+  if (list->items[position].count == 0) {
+    memmove(&list->items[position], &list->items[position + 1],
+            (size_t)(list->size - position - 1) * sizeof(level_t));
+    list->size--;
+  }
+  return wrapped;
+}
+
+/* -----------------------------------------------------------------------------
+ * Order table placement
+ * -------------------------------------------------------------------------- */
+static unsigned fold_id(uint64_t value)
+{
+  return (unsigned)((value ^ (value >> 13) ^ (value >> 26) ^ (value >> 39) ^ (value >> 52)) & 0x1FFF);
+}
+
+static void order_hash(int book, uint64_t id, unsigned *set0, unsigned *set1)
+{
+  uint64_t mixed    = id ^ (id << 23) ^ (id >> 17);
+  unsigned reversed = ((book & 1) << 3) | ((book & 2) << 1) | ((book & 4) >> 1) | ((book & 8) >> 3);
+
+  *set0 = fold_id(id) ^ ((unsigned)(book & 15) << 9);
+  *set1 = fold_id(mixed) ^ (reversed << 9) ^ 0x1A5B;
+}
+
+static int way_live(const model_t *model, const way_t *way)
+{
+  return way->valid && way->epoch == model->books[way->book].epoch;
+}
+
+/* Returns the place code for a new order, or -1 when sets and stash are full */
+static int order_place(const model_t *model, int book, uint64_t id)
+{
+  unsigned set[NUM_HALVES];
+  int      live[NUM_HALVES] = {0, 0};
+  int      half;
+  int      way;
+  int      entry;
+
+  order_hash(book, id, &set[0], &set[1]);
+  for (half = 0; half < NUM_HALVES; half++)
+    for (way = 0; way < NUM_WAYS; way++)
+      live[half] += way_live(model, &model->ways[half][set[half]][way]);
+
+  if (live[0] < NUM_WAYS || live[1] < NUM_WAYS) {
+    half = live[1] < live[0] ? 1 : 0;
+    for (way = 0; way < NUM_WAYS; way++)
+      if (!way_live(model, &model->ways[half][set[half]][way]))
+        return (half * NUM_SETS + (int)set[half]) * NUM_WAYS + way;
+  }
+
+  for (entry = 0; entry < STASH_SIZE; entry++)
+    if (!way_live(model, &model->stash[entry]))
+      return PLACE_STASH + entry;
+  return -1;
+}
+
+static way_t *place_way(model_t *model, int place)
+{
+  if (place >= PLACE_STASH)
+    return &model->stash[place - PLACE_STASH];
+  return &model->ways[place / (NUM_SETS * NUM_WAYS)][(place / NUM_WAYS) % NUM_SETS][place % NUM_WAYS];
+}
+
+static int stash_live(const model_t *model)
+{
+  int entry;
+  int live = 0;
+
+  for (entry = 0; entry < STASH_SIZE; entry++)
+    live += way_live(model, &model->stash[entry]);
+  return live;
+}
+
+/* -----------------------------------------------------------------------------
+ * Reset and clear
+ * -------------------------------------------------------------------------- */
+static void model_release(model_t *model)
+{
+  int book;
+  int side;
+
+  for (book = 0; book < NUM_BOOKS; book++) {
+    map_free(&model->books[book].orders);
+    for (side = 0; side < NUM_SIDES; side++)
+      free(model->books[book].levels[side].items);
+  }
+}
+
+static void model_init(model_t *model)
+{
+  int book;
+
+  memset(model, 0, sizeof(*model));
+  for (book = 0; book < NUM_BOOKS; book++)
+    map_init(&model->books[book].orders, 64);
+}
+
+static model_t *model_create(void)
+{
+  model_t *model = (model_t *)malloc(sizeof(model_t));
+
+  if (!model) {
+    fprintf(stderr, "sdw_model: out of memory\n");
+    abort();
+  }
+  model_init(model);
+  return model;
+}
+
+static void book_clear(model_t *model, int book)
+{
+  book_state_t *state = &model->books[book];
+  int           side;
+
+  map_free(&state->orders);
+  map_init(&state->orders, 64);
+  for (side = 0; side < NUM_SIDES; side++) {
+    state->levels[side].size = 0;
+    state->anchored[side]    = 0;
+  }
+  state->stale = 0;
+  state->armed = 0;
+  state->epoch = (state->epoch + 1) & 15;
+}
+
+/* -----------------------------------------------------------------------------
+ * Event processing
+ * -------------------------------------------------------------------------- */
+static void decode_beat(const svBitVecVal *beat, event_in_t *event)
+{
+  event->type  = (int)(beat[0] & 7);
+  event->book  = (int)((beat[0] >> 8) & 15);
+  event->side  = (int)((beat[0] >> 16) & 1);
+  event->id    = (uint64_t)beat[1] | ((uint64_t)beat[2] << 32);
+  event->price = (int32_t)beat[3];
+  event->qty   = beat[4];
+  event->seq   = beat[5];
+  event->stamp = (uint64_t)beat[6] | ((uint64_t)beat[7] << 32);
+}
+
+static int window_holds(const book_state_t *state, int side, int64_t key)
+{
+  if (!state->anchored[side])
+    return 1;
+  return key >= state->anchor[side] && key <= state->anchor[side] + WINDOW_KEYS - 1;
+}
+
+static int order_event(model_t *model, const event_in_t *event, int *event_side,
+                       change_t *changes, int *num_changes, int *rejected)
+{
+  book_state_t *state = &model->books[event->book];
+  order_t      *order = map_find(&state->orders, event->id);
+  int           place = -1;
+  int           over  = 0;
+  int           outside = 0;
+  int           wrap  = 0;
+  int           side;
+  int           index;
+
+  *num_changes = 0;
+  *rejected    = 1;
+
+  /* Table lookup and quantity checks */
+  switch (event->type) {
+  case EV_ADD:
+    if (order)
+      return SDW_ERR_DUP_ADD;
+    if (event->qty == 0)
+      return SDW_ERR_ZERO_QTY;
+    place = order_place(model, event->book, event->id);
+    if (place < 0)
+      return SDW_ERR_STASH_FULL;
+    changes[0].side   = event->side;
+    changes[0].key    = price_key(event->side, event->price);
+    changes[0].dqty   = event->qty;
+    changes[0].dcount = 1;
+    *num_changes      = 1;
+    break;
+
+  case EV_MODIFY:
+    if (!order)
+      return SDW_ERR_UNKNOWN;
+    *event_side = order->side;
+    if (event->qty == 0)
+      return SDW_ERR_ZERO_QTY;
+    changes[0].side = order->side;
+    changes[0].key  = price_key(order->side, order->price);
+    if (event->price == order->price) {
+      changes[0].dqty   = (int64_t)event->qty - (int64_t)order->qty;
+      changes[0].dcount = 0;
+      *num_changes      = 1;
+    } else {
+      changes[0].dqty   = -(int64_t)order->qty;
+      changes[0].dcount = -1;
+      changes[1].side   = order->side;
+      changes[1].key    = price_key(order->side, event->price);
+      changes[1].dqty   = event->qty;
+      changes[1].dcount = 1;
+      *num_changes      = 2;
+    }
+    break;
+
+  case EV_DELETE:
+    if (!order)
+      return SDW_ERR_UNKNOWN;
+    *event_side       = order->side;
+    changes[0].side   = order->side;
+    changes[0].key    = price_key(order->side, order->price);
+    changes[0].dqty   = -(int64_t)order->qty;
+    changes[0].dcount = -1;
+    *num_changes      = 1;
+    break;
+
+  case EV_EXECUTE:
+    if (!order)
+      return SDW_ERR_UNKNOWN;
+    *event_side = order->side;
+    if (event->qty == 0)
+      return SDW_ERR_ZERO_QTY;
+    changes[0].side = order->side;
+    changes[0].key  = price_key(order->side, order->price);
+    if (event->qty < order->qty) {
+      changes[0].dqty   = -(int64_t)event->qty;
+      changes[0].dcount = 0;
+    } else {
+      changes[0].dqty   = -(int64_t)order->qty;
+      changes[0].dcount = -1;
+      over              = event->qty > order->qty;
+    }
+    *num_changes = 1;
+    break;
+
+  default:
+    return SDW_ERR_TYPE;
+  }
+
+  /* Window against the anchors before the event. A dropped add or modify
+   * still leaves its order-table entry. */
+  for (index = 0; index < *num_changes; index++)
+    if (!window_holds(state, changes[index].side, changes[index].key))
+      outside = 1;
+
+  /* Level changes */
+  *rejected = outside;
+  side      = changes[0].side;
+  for (index = 0; index < *num_changes && !outside; index++) {
+    if (!state->anchored[side]) {
+      state->anchored[side] = 1;
+      state->anchor[side]   = floor_step(changes[index].key) - ANCHOR_OFFSET;
+    }
+    wrap |= level_apply(&state->levels[side], changes[index].key, changes[index].dqty,
+                        changes[index].dcount);
+  }
+  if (!outside && state->levels[side].size == 0)
+    state->anchored[side] = 0;
+
+  /* Order table update */
+  switch (event->type) {
+  case EV_ADD: {
+    way_t *way = place_way(model, place);
+
+    way->valid = 1;
+    way->epoch = (uint8_t)state->epoch;
+    way->book  = (uint8_t)event->book;
+    way->id    = event->id;
+    order        = map_insert(&state->orders, event->id);
+    order->side  = (uint8_t)event->side;
+    order->price = event->price;
+    order->qty   = event->qty;
+    order->place = place;
+    model->cnt_add += !outside;
+    break;
+  }
+
+  case EV_MODIFY:
+    order->price = event->price;
+    order->qty   = event->qty;
+    model->cnt_modify += !outside;
+    break;
+
+  case EV_DELETE:
+    place_way(model, order->place)->valid = 0;
+    map_remove(&state->orders, order);
+    model->cnt_delete++;
+    break;
+
+  case EV_EXECUTE:
+    if (event->qty < order->qty) {
+      order->qty -= event->qty;
+    } else {
+      place_way(model, order->place)->valid = 0;
+      map_remove(&state->orders, order);
+    }
+    model->cnt_execute++;
+    break;
+  }
+
+  if (outside)
+    return SDW_ERR_WINDOW;
+  if (over)
+    return SDW_ERR_OVER_EXEC;
+  if (wrap)
+    return SDW_ERR_QTY_OVF;
+  return 0;
+}
+
+static void pack_top(const model_t *model, const event_in_t *event, int event_side, int rejected,
+                     svBitVecVal *record)
+{
+  const book_state_t *state = &model->books[event->book];
+  const level_t      *bid   = level_best(&state->levels[BID]);
+  const level_t      *ask   = level_best(&state->levels[ASK]);
+  const level_t      *best  = level_best(&state->levels[event_side]);
+  int32_t             bid_price = bid ? key_price(BID, bid->key) : 0;
+  int32_t             ask_price = ask ? key_price(ASK, ask->key) : 0;
+  int                 crossed   = bid && ask && bid_price >= ask_price;
+
+  record[0] = REC_TOP | ((uint32_t)event->type << 3) | ((uint32_t)event_side << 6) |
+              ((uint32_t)event->book << 7) | ((uint32_t)(state->stale != 0) << 11) |
+              ((uint32_t)crossed << 12) | ((uint32_t)rejected << 13) |
+              ((uint32_t)(bid != NULL) << 14) | ((uint32_t)(ask != NULL) << 15) |
+              ((best ? best->count & 0xFFFF : 0) << 16);
+  record[1] = event->seq;
+  record[2] = (uint32_t)event->stamp;
+  record[3] = (uint32_t)(event->stamp >> 32);
+  record[4] = (uint32_t)bid_price;
+  record[5] = bid ? bid->qty : 0;
+  record[6] = (uint32_t)ask_price;
+  record[7] = ask ? ask->qty : 0;
+}
+
+/* Returns the number of levels listed, 0 when no delta beat is sent */
+static int pack_delta(const model_t *model, const event_in_t *event, int event_side,
+                      const change_t *changes, int num_changes, svBitVecVal *record)
+{
+  const level_list_t *list   = &model->books[event->book].levels[event_side];
+  const level_t      *best   = level_best(list);
+  int                 listed = 0;
+  int                 index;
+
+  memset(record, 0, SDW_BEAT_WORDS * sizeof(svBitVecVal));
+  for (index = 0; index < num_changes; index++) {
+    int      position;
+    uint32_t qty   = 0;
+    uint32_t count = 0;
+
+    if (best && changes[index].key == best->key)
+      continue;
+
+    position = level_search(list, changes[index].key);
+    if (position >= 0) {
+      qty   = list->items[position].qty;
+      count = list->items[position].count & 0xFFFF;
+    }
+    record[2 + 3 * listed] = (uint32_t)key_price(event_side, changes[index].key);
+    record[3 + 3 * listed] = qty;
+    record[4 + 3 * listed] = count;
+    listed++;
+  }
+
+  record[0] = REC_DELTA | ((uint32_t)listed << 3) | ((uint32_t)event_side << 5) |
+              ((uint32_t)event->book << 6);
+  record[1] = event->seq;
+  return listed;
+}
+
+static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec0, svBitVecVal *rec1)
+{
+  event_in_t    event;
+  book_state_t *state;
+  change_t      changes[2];
+  int           num_changes = 0;
+  int           event_side;
+  int           rejected = 0;
+  int           error    = 0;
+  int           beats    = 1;
+  int           stash;
+
+  decode_beat(beat, &event);
+  state      = &model->books[event.book];
+  event_side = event.side;
+  model->cnt_events++;
+  model->cnt_records++;
+
+  /* Clear, stale, sequence, type, then table checks */
+  if (event.type == EV_CLEAR) {
+    book_clear(model, event.book);
+    model->cnt_clear++;
+  } else if (state->stale) {
+    rejected = 1;
+  } else {
+    if (!state->armed) {
+      state->armed    = 1;
+      state->expected = event.seq;
+    }
+    if (event.seq != state->expected) {
+      rejected = 1;
+      error    = SDW_ERR_SEQ_GAP;
+    } else {
+      state->expected = event.seq + 1;
+      error = order_event(model, &event, &event_side, changes, &num_changes, &rejected);
+    }
+  }
+
+  if (error) {
+    model->err_count[error]++;
+    model->err_status |= 1u << error;
+    if (error != SDW_ERR_TYPE)
+      state->stale = 1;
+  }
+
+  /* Records */
+  pack_top(model, &event, event_side, rejected, rec0);
+  if (rejected || pack_delta(model, &event, event_side, changes, num_changes, rec1) == 0)
+    memset(rec1, 0, SDW_BEAT_WORDS * sizeof(svBitVecVal));
+  else
+    beats = 2;
+
+  stash = stash_live(model);
+  if (stash > model->stash_high)
+    model->stash_high = stash;
+  return beats;
+}
+
+/* -----------------------------------------------------------------------------
+ * Audit
+ * -------------------------------------------------------------------------- */
+static int audit_fault(int faults, const char *text, int book, long long value)
+{
+  if (faults < 10)
+    fprintf(stderr, "sdw_model audit: %s (book %d, value %lld)\n", text, book, value);
+  return faults + 1;
+}
+
+static int model_audit(const model_t *model)
+{
+  int faults = 0;
+  int book;
+  int live_ways[NUM_BOOKS] = {0};
+  int half;
+  int set;
+  int way;
+
+  /* Live ways per book */
+  for (half = 0; half < NUM_HALVES; half++)
+    for (set = 0; set < NUM_SETS; set++)
+      for (way = 0; way < NUM_WAYS; way++)
+        if (way_live(model, &model->ways[half][set][way]))
+          live_ways[model->ways[half][set][way].book]++;
+  for (way = 0; way < STASH_SIZE; way++)
+    if (way_live(model, &model->stash[way]))
+      live_ways[model->stash[way].book]++;
+
+  for (book = 0; book < NUM_BOOKS; book++) {
+    const book_state_t *state = &model->books[book];
+    uint64_t           *sums[NUM_SIDES];
+    uint32_t           *counts[NUM_SIDES];
+    uint32_t            slot;
+    int                 side;
+    int                 index;
+
+    if (live_ways[book] != state->orders.size)
+      faults = audit_fault(faults, "live ways differ from order map", book, live_ways[book]);
+
+    for (side = 0; side < NUM_SIDES; side++) {
+      const level_list_t *list = &state->levels[side];
+
+      sums[side]   = (uint64_t *)calloc((size_t)list->size + 1, sizeof(uint64_t));
+      counts[side] = (uint32_t *)calloc((size_t)list->size + 1, sizeof(uint32_t));
+      if (state->anchored[side] != (list->size > 0))
+        faults = audit_fault(faults, "anchor present without levels", book, side);
+      for (index = 0; index < list->size; index++) {
+        if (index > 0 && list->items[index - 1].key <= list->items[index].key)
+          faults = audit_fault(faults, "levels out of order", book, list->items[index].key);
+        if (list->items[index].count == 0)
+          faults = audit_fault(faults, "empty level kept", book, list->items[index].key);
+        if (!window_holds(state, side, list->items[index].key))
+          faults = audit_fault(faults, "level outside window", book, list->items[index].key);
+      }
+    }
+
+    /* Orders against the table and the levels */
+    for (slot = 0; slot <= state->orders.mask; slot++) {
+      const order_t *order = &state->orders.slots[slot];
+      const way_t   *entry;
+      int            position;
+
+      if (!order->used)
+        continue;
+      entry = place_way((model_t *)model, order->place);
+      if (!way_live(model, entry) || entry->book != book || entry->id != order->id)
+        faults = audit_fault(faults, "order not at its place", book, (long long)order->id);
+      position = level_search(&state->levels[order->side], price_key(order->side, order->price));
+      if (position < 0 && state->stale)
+        continue;
+      if (position < 0) {
+        faults = audit_fault(faults, "order without level", book, (long long)order->id);
+        continue;
+      }
+      sums[order->side][position] += order->qty;
+      counts[order->side][position]++;
+    }
+
+    /* A stale book keeps what its last error left, so only the table is checked */
+    for (side = 0; side < NUM_SIDES; side++) {
+      const level_list_t *list = &state->levels[side];
+
+      for (index = 0; index < list->size && !state->stale; index++) {
+        if ((uint32_t)sums[side][index] != list->items[index].qty)
+          faults = audit_fault(faults, "level quantity differs from orders", book, list->items[index].key);
+        if (counts[side][index] != list->items[index].count)
+          faults = audit_fault(faults, "level count differs from orders", book, list->items[index].key);
+      }
+      free(sums[side]);
+      free(counts[side]);
+    }
+  }
+  return faults;
+}
+
+/* -----------------------------------------------------------------------------
+ * Model API
+ * -------------------------------------------------------------------------- */
+static void gen_restart(void);
+
+static model_t *model_get(void)
+{
+  if (!model_main)
+    model_main = model_create();
+  return model_main;
+}
+
+void sdw_model_reset(void)
+{
+  model_t *model = model_get();
+
+  model_release(model);
+  model_init(model);
+  gen_restart();
+}
+
+int sdw_model_apply(const svBitVecVal *beat, svBitVecVal *rec0, svBitVecVal *rec1)
+{
+  return model_apply(model_get(), beat, rec0, rec1);
+}
+
+int sdw_model_stale(int book)
+{
+  return model_get()->books[book & 15].stale;
+}
+
+int sdw_model_epoch(int book)
+{
+  return model_get()->books[book & 15].epoch;
+}
+
+unsigned sdw_model_err_count(int bit)
+{
+  if (bit < 0 || bit >= NUM_ERRORS)
+    return 0;
+  return model_get()->err_count[bit];
+}
+
+unsigned sdw_model_err_status(void)
+{
+  return model_get()->err_status;
+}
+
+unsigned sdw_model_counter(int offset)
+{
+  const model_t *model = model_get();
+  unsigned       value = 0;
+  int            book;
+
+  switch (offset) {
+  case REG_ID:
+    return ID_VALUE;
+  case REG_VERSION:
+    return VERSION_VALUE;
+  case REG_STALE:
+    for (book = 0; book < NUM_BOOKS; book++)
+      value |= (unsigned)(model->books[book].stale != 0) << book;
+    return value;
+  case REG_ERR_STATUS:
+    return model->err_status;
+  case REG_STASH_LEVEL:
+    return (unsigned)stash_live(model) | ((unsigned)model->stash_high << 16);
+  case REG_EPOCH_LO:
+  case REG_EPOCH_HI:
+    for (book = 0; book < 8; book++)
+      value |= (unsigned)model->books[book + (offset == REG_EPOCH_HI ? 8 : 0)].epoch << (4 * book);
+    return value;
+  case SDW_CNT_EVENTS:
+    return model->cnt_events;
+  case SDW_CNT_RECORDS:
+    return model->cnt_records;
+  case SDW_CNT_ADD:
+    return model->cnt_add;
+  case SDW_CNT_MODIFY:
+    return model->cnt_modify;
+  case SDW_CNT_DELETE:
+    return model->cnt_delete;
+  case SDW_CNT_EXECUTE:
+    return model->cnt_execute;
+  case SDW_CNT_CLEAR:
+    return model->cnt_clear;
+  case REG_SNAP_STATUS:
+  case REG_OVF_LEVEL:
+  case REG_SCRUB_STATUS:
+  case REG_CNT_SLIDE:
+  case REG_CNT_SNAPSHOT:
+    return 0;
+  default:
+    break;
+  }
+
+  if (offset >= SDW_CNT_ERR_BASE + 4 && offset < SDW_CNT_ERR_BASE + 4 * NUM_ERRORS && (offset & 3) == 0)
+    return model->err_count[(offset - SDW_CNT_ERR_BASE) / 4];
+  return SDW_UNMODELED;
+}
+
+int sdw_model_level_count(int book, int side)
+{
+  return model_get()->books[book & 15].levels[side & 1].size;
+}
+
+void sdw_model_level(int book, int side, int index, int *price, unsigned *qty, unsigned *count)
+{
+  const level_t *level = level_at(&model_get()->books[book & 15].levels[side & 1], index);
+
+  *price = level ? key_price(side & 1, level->key) : 0;
+  *qty   = level ? level->qty : 0;
+  *count = level ? level->count : 0;
+}
+
+int sdw_model_anchor(int book, int side, long long *anchor)
+{
+  const book_state_t *state = &model_get()->books[book & 15];
+
+  *anchor = state->anchored[side & 1] ? state->anchor[side & 1] : 0;
+  return state->anchored[side & 1];
+}
+
+int sdw_model_live_orders(void)
+{
+  const model_t *model = model_get();
+  int            total = 0;
+  int            book;
+
+  for (book = 0; book < NUM_BOOKS; book++)
+    total += model->books[book].orders.size;
+  return total;
+}
+
+void sdw_model_err_clear(unsigned mask)
+{
+  model_get()->err_status &= ~mask;
+}
+
+void sdw_model_counter_clear(void)
+{
+  model_t *model = model_get();
+
+  memset(model->err_count, 0, sizeof(model->err_count));
+  model->cnt_events  = 0;
+  model->cnt_records = 0;
+  model->cnt_add     = 0;
+  model->cnt_modify  = 0;
+  model->cnt_delete  = 0;
+  model->cnt_execute = 0;
+  model->cnt_clear   = 0;
+}
+
+int sdw_model_audit(void)
+{
+  return model_audit(model_get());
+}
+
+void sdw_model_hash(int book, unsigned long long order_id, unsigned *set0, unsigned *set1)
+{
+  order_hash(book, (uint64_t)order_id, set0, set1);
+}
+
+/* =============================================================================
+ * Generator
+ * ============================================================================= */
+
+#define PLAN_LEVELS    500
+#define PLAN_ORDERS    (PLAN_LEVELS * 3)
+#define LADDER_ORDERS  48
+#define FILL_TARGET    32768
+#define MIXED_TARGET   400
+#define BURST_ADDS     25
+
+#define BURST_ID_TAG   0xE5ull
+#define UNKNOWN_ID_TAG 0xD0ull
+
+typedef struct {
+  uint64_t *ids;
+  int       size;
+  int       capacity;
+} id_list_t;
+
+typedef struct {
+  uint32_t  arm_seq;
+  uint64_t  next_id;
+  int       clears;
+  int64_t   mid;
+  int       recover;
+  id_list_t live[NUM_SIDES];
+} gen_book_t;
+
+typedef struct {
+  int32_t  price;
+  uint64_t id;
+  uint32_t qty;
+} plan_order_t;
+
+typedef struct {
+  int      type;
+  int      book;
+  int      side;
+  uint64_t id;
+  int32_t  price;
+  uint32_t qty;
+  int      seq_set;
+  uint32_t seq;
+} gen_event_t;
+
+typedef struct {
+  uint64_t     rng;
+  int          profile;
+  unsigned     books_mask;
+  uint64_t     stamp;
+  model_t     *shadow;
+  gen_book_t   books[NUM_BOOKS];
+
+  /* Single-book profiles */
+  int          focus_book;
+  int          focus_side;
+  int          phase;
+  int64_t      base;
+  plan_order_t plan[PLAN_ORDERS];
+  int          plan_size;
+  int          plan_position;
+  int          ring_head;
+  int          ring_size;
+
+  /* Stash burst */
+  int          burst_book;
+  int          burst_left;
+  uint64_t     burst_base;
+  int          burst_index;
+  int32_t      burst_price;
+  int          burst_side;
+} gen_t;
+
+static gen_t *gen_main;
+
+/* -----------------------------------------------------------------------------
+ * Random numbers
+ * -------------------------------------------------------------------------- */
+static uint64_t gen_random(gen_t *gen)
+{
+  uint64_t value = (gen->rng += 0x9E3779B97F4A7C15ull);
+
+  value = (value ^ (value >> 30)) * 0xBF58476D1CE4E5B9ull;
+  value = (value ^ (value >> 27)) * 0x94D049BB133111EBull;
+  return value ^ (value >> 31);
+}
+
+static uint32_t gen_below(gen_t *gen, uint32_t limit)
+{
+  return limit ? (uint32_t)(gen_random(gen) % limit) : 0;
+}
+
+static uint32_t gen_quantity(gen_t *gen)
+{
+  if (gen_below(gen, 10) == 0)
+    return 1 + gen_below(gen, 10000);
+  return 1 + gen_below(gen, 100);
+}
+
+/* -----------------------------------------------------------------------------
+ * Live order lists
+ * -------------------------------------------------------------------------- */
+static void list_append(gen_t *gen, int book, int side, uint64_t id)
+{
+  id_list_t *list  = &gen->books[book].live[side];
+  order_t   *order = map_find(&gen->shadow->books[book].orders, id);
+
+  if (list->size == list->capacity) {
+    list->capacity = list->capacity ? list->capacity * 2 : 256;
+    list->ids      = (uint64_t *)realloc(list->ids, (size_t)list->capacity * sizeof(uint64_t));
+    if (!list->ids) {
+      fprintf(stderr, "sdw_gen: out of memory\n");
+      abort();
+    }
+  }
+  order->tag = list->size;
+  list->ids[list->size++] = id;
+}
+
+static void list_remove(gen_t *gen, int book, int side, int index)
+{
+  id_list_t *list = &gen->books[book].live[side];
+
+  list->size--;
+  if (index != list->size) {
+    list->ids[index] = list->ids[list->size];
+    map_find(&gen->shadow->books[book].orders, list->ids[index])->tag = index;
+  }
+}
+
+static int gen_book_orders(const gen_t *gen, int book)
+{
+  return gen->books[book].live[BID].size + gen->books[book].live[ASK].size;
+}
+
+static int gen_total_orders(const gen_t *gen)
+{
+  int book;
+  int total = 0;
+
+  for (book = 0; book < NUM_BOOKS; book++)
+    total += gen_book_orders(gen, book);
+  return total;
+}
+
+/* -----------------------------------------------------------------------------
+ * Beat encoding and commit
+ * -------------------------------------------------------------------------- */
+static void gen_event(gen_event_t *event, int type, int book, int side, uint64_t id, int32_t price,
+                      uint32_t qty)
+{
+  memset(event, 0, sizeof(*event));
+  event->type  = type;
+  event->book  = book;
+  event->side  = side;
+  event->id    = id;
+  event->price = price;
+  event->qty   = qty;
+}
+
+static uint64_t gen_fresh_id(gen_t *gen, int book)
+{
+  gen->books[book].next_id += 1 + gen_below(gen, 64);
+  return gen->books[book].next_id;
+}
+
+/* Reserved bits and fields the event type does not use are filled at random now and then, because
+ * the block must ignore them. */
+static void gen_encode(gen_t *gen, const gen_event_t *event, svBitVecVal *beat)
+{
+  const book_state_t *state = &gen->shadow->books[event->book];
+  int                 noisy = gen_below(gen, 4) == 0;
+  uint32_t            seq;
+  int32_t             price = event->price;
+  uint32_t            qty   = event->qty;
+  uint64_t            id    = event->id;
+  int                 side  = event->side;
+
+  if (event->seq_set)
+    seq = event->seq;
+  else if (state->armed)
+    seq = state->expected;
+  else
+    seq = gen->books[event->book].arm_seq;
+
+  if (noisy) {
+    if (event->type == EV_DELETE || event->type == EV_CLEAR)
+      qty = (uint32_t)gen_random(gen);
+    if (event->type == EV_DELETE || event->type == EV_EXECUTE || event->type == EV_CLEAR)
+      price = (int32_t)gen_random(gen);
+    if (event->type == EV_CLEAR)
+      id = gen_random(gen);
+    if (event->type != EV_ADD && gen_below(gen, 2))
+      side ^= 1;
+  }
+
+  gen->stamp += 1 + gen_below(gen, 500);
+  beat[0] = (uint32_t)(event->type & 7) | ((uint32_t)(event->book & 15) << 8) | ((uint32_t)(side & 1) << 16);
+  if (noisy)
+    beat[0] |= (uint32_t)gen_random(gen) & 0xFFFEF0F8u;
+  beat[1] = (uint32_t)id;
+  beat[2] = (uint32_t)(id >> 32);
+  beat[3] = (uint32_t)price;
+  beat[4] = qty;
+  beat[5] = seq;
+  beat[6] = (uint32_t)gen->stamp;
+  beat[7] = (uint32_t)(gen->stamp >> 32);
+}
+
+/* Applies the beat to the generator's own books and keeps its live lists in step */
+static void gen_commit(gen_t *gen, const gen_event_t *event, svBitVecVal *beat)
+{
+  svBitVecVal   record[2][SDW_BEAT_WORDS];
+  order_map_t  *orders = &gen->shadow->books[event->book].orders;
+  const order_t *before = map_find(orders, event->id);
+  int           existed = before != NULL;
+  int           side    = before ? before->side : 0;
+  int           tag     = before ? before->tag : 0;
+  const order_t *after;
+
+  gen_encode(gen, event, beat);
+  model_apply(gen->shadow, beat, record[0], record[1]);
+
+  if (event->type == EV_CLEAR) {
+    gen->books[event->book].live[BID].size = 0;
+    gen->books[event->book].live[ASK].size = 0;
+    gen->books[event->book].arm_seq        = (uint32_t)gen_random(gen);
+    gen->books[event->book].clears++;
+    return;
+  }
+
+  after = map_find(orders, event->id);
+  if (existed && !after)
+    list_remove(gen, event->book, side, tag);
+  else if (!existed && after)
+    list_append(gen, event->book, after->side, event->id);
+}
+
+/* -----------------------------------------------------------------------------
+ * Price rules
+ * -------------------------------------------------------------------------- */
+static const level_t *gen_best(const gen_t *gen, int book, int side)
+{
+  return level_best(&gen->shadow->books[book].levels[side]);
+}
+
+/* A new key must lie in the window and must not be better than the guard band */
+static int gen_key_allowed(const gen_t *gen, int book, int side, int64_t key)
+{
+  const book_state_t *state = &gen->shadow->books[book];
+
+  if (!state->anchored[side])
+    return 1;
+  return key >= state->anchor[side] + GUARD_LOW && key <= state->anchor[side] + WINDOW_KEYS - 1;
+}
+
+/* Touch after removing one order (and adding one at new_key) must stay inside the guard band */
+static int gen_touch_allowed(const gen_t *gen, int book, int side, int64_t old_key, int empties,
+                             int has_new, int64_t new_key)
+{
+  const book_state_t *state = &gen->shadow->books[book];
+  const level_list_t *list  = &state->levels[side];
+  const level_t      *best  = level_best(list);
+  int64_t             touch;
+  int                 found = 0;
+
+  if (best && !(empties && best->key == old_key)) {
+    touch = best->key;
+    found = 1;
+  } else if (list->size >= 2) {
+    touch = level_at(list, 1)->key;
+    found = 1;
+  }
+  if (has_new && (!found || new_key < touch)) {
+    touch = new_key;
+    found = 1;
+  }
+  if (!found)
+    return 1;
+  return touch <= state->anchor[side] + GUARD_HIGH;
+}
+
+static void gen_walk_mid(gen_t *gen, int book)
+{
+  const book_state_t *state = &gen->shadow->books[book];
+  gen_book_t         *entry = &gen->books[book];
+  int64_t             low   = INT32_MIN / 2;
+  int64_t             high  = INT32_MAX / 2;
+
+  if (state->anchored[ASK]) {
+    if (state->anchor[ASK] + GUARD_LOW - 1 > low)
+      low = state->anchor[ASK] + GUARD_LOW - 1;
+    if (state->anchor[ASK] + GUARD_HIGH - 1 < high)
+      high = state->anchor[ASK] + GUARD_HIGH - 1;
+  }
+  if (state->anchored[BID]) {
+    if (1 - (state->anchor[BID] + GUARD_HIGH) > low)
+      low = 1 - (state->anchor[BID] + GUARD_HIGH);
+    if (1 - (state->anchor[BID] + GUARD_LOW) < high)
+      high = 1 - (state->anchor[BID] + GUARD_LOW);
+  }
+  if (low > high)
+    return;
+
+  if (entry->mid < low)
+    entry->mid++;
+  else if (entry->mid > high)
+    entry->mid--;
+  else if (gen_below(gen, 6) == 0) {
+    int64_t step = gen_below(gen, 2) ? 1 : -1;
+
+    if (entry->mid + step >= low && entry->mid + step <= high)
+      entry->mid += step;
+  }
+}
+
+/* Add price near the touch */
+static int gen_add_price(gen_t *gen, int book, int side, int crossing, int32_t *price)
+{
+  const level_t *own   = gen_best(gen, book, side);
+  const level_t *other = gen_best(gen, book, side ^ 1);
+  int64_t        mid   = gen->books[book].mid;
+  int64_t        depth = 0;
+  int64_t        value;
+  uint32_t       draw  = gen_below(gen, 16);
+
+  if (own) {
+    if (draw < 12)
+      depth = gen_below(gen, 6);
+    else if (draw < 15)
+      depth = gen_below(gen, 40);
+    else
+      depth = gen_below(gen, 400);
+  }
+  value = side == ASK ? mid + 1 + depth : mid - 1 - depth;
+
+  if (other) {
+    int64_t other_price = key_price(side ^ 1, other->key);
+
+    if (crossing && gen_below(gen, 3) == 0)
+      value = side == ASK ? other_price - gen_below(gen, 3) : other_price + gen_below(gen, 3);
+    else if (side == ASK && value <= other_price)
+      value = other_price + 1;
+    else if (side == BID && value >= other_price)
+      value = other_price - 1;
+  }
+
+  if (value < INT32_MIN || value > INT32_MAX)
+    return 0;
+  if (!gen_key_allowed(gen, book, side, price_key(side, (int32_t)value)))
+    return 0;
+  *price = (int32_t)value;
+  return 1;
+}
+
+static const order_t *gen_pick_order(gen_t *gen, int book, int side, int near)
+{
+  const id_list_t *list  = &gen->books[book].live[side];
+  const order_t   *best  = NULL;
+  int              tries = near ? 4 : 1;
+
+  if (list->size == 0)
+    return NULL;
+  while (tries--) {
+    const order_t *order = map_find(&gen->shadow->books[book].orders, list->ids[gen_below(gen, (uint32_t)list->size)]);
+
+    if (!best || price_key(side, order->price) < price_key(side, best->price))
+      best = order;
+  }
+  return best;
+}
+
+static int gen_level_count(const gen_t *gen, int book, int side, int32_t price)
+{
+  const level_list_t *list     = &gen->shadow->books[book].levels[side];
+  int                 position = level_search(list, price_key(side, price));
+
+  return position >= 0 ? (int)list->items[position].count : 0;
+}
+
+/* -----------------------------------------------------------------------------
+ * Mixed flow
+ * -------------------------------------------------------------------------- */
+static int gen_mixed_add(gen_t *gen, int book, int crossing, gen_event_t *event)
+{
+  int     side = (int)gen_below(gen, 2);
+  int32_t price;
+
+  if (!gen_add_price(gen, book, side, crossing, &price)) {
+    side ^= 1;
+    if (!gen_add_price(gen, book, side, crossing, &price))
+      return 0;
+  }
+  gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), price, gen_quantity(gen));
+  return 1;
+}
+
+static int gen_mixed_remove(gen_t *gen, int book, int execute, gen_event_t *event)
+{
+  int            side  = (int)gen_below(gen, 2);
+  const order_t *order = gen_pick_order(gen, book, side, execute);
+  uint32_t       amount;
+  int            empties;
+
+  if (!order) {
+    side ^= 1;
+    order = gen_pick_order(gen, book, side, execute);
+    if (!order)
+      return 0;
+  }
+
+  amount = order->qty;
+  if (execute && order->qty > 1 && gen_below(gen, 2))
+    amount = 1 + gen_below(gen, order->qty - 1);
+  empties = amount == order->qty && gen_level_count(gen, book, side, order->price) == 1;
+  if (!gen_touch_allowed(gen, book, side, price_key(side, order->price), empties, 0, 0))
+    return 0;
+
+  gen_event(event, execute ? EV_EXECUTE : EV_DELETE, book, side, order->id, 0, execute ? amount : 0);
+  return 1;
+}
+
+static int gen_mixed_modify(gen_t *gen, int book, int crossing, int move, gen_event_t *event)
+{
+  int            side  = (int)gen_below(gen, 2);
+  const order_t *order = gen_pick_order(gen, book, side, 0);
+  int32_t        price;
+  int            empties;
+
+  if (!order) {
+    side ^= 1;
+    order = gen_pick_order(gen, book, side, 0);
+    if (!order)
+      return 0;
+  }
+
+  price = order->price;
+  if (move) {
+    if (!gen_add_price(gen, book, side, crossing, &price))
+      return 0;
+    empties = price != order->price && gen_level_count(gen, book, side, order->price) == 1;
+    if (!gen_touch_allowed(gen, book, side, price_key(side, order->price), empties, 1,
+                           price_key(side, price)))
+      return 0;
+  }
+  gen_event(event, EV_MODIFY, book, side, order->id, price, gen_quantity(gen));
+  return 1;
+}
+
+static void gen_mixed_normal(gen_t *gen, int book, int crossing, gen_event_t *event)
+{
+  int      orders = gen_book_orders(gen, book);
+  uint32_t share  = orders < 40 ? 70 : orders > 2 * MIXED_TARGET ? 25 : orders > MIXED_TARGET ? 40 : 50;
+  uint32_t draw   = gen_below(gen, 100);
+  int      made   = 0;
+
+  gen_walk_mid(gen, book);
+
+  if (draw < share) {
+    made = gen_mixed_add(gen, book, crossing, event);
+  } else {
+    draw = gen_below(gen, 100);
+    if (draw < 40)
+      made = gen_mixed_remove(gen, book, 0, event);
+    else if (draw < 65)
+      made = gen_mixed_remove(gen, book, 1, event);
+    else if (draw < 85)
+      made = gen_mixed_modify(gen, book, crossing, 1, event);
+    else
+      made = gen_mixed_modify(gen, book, crossing, 0, event);
+  }
+
+  /* Fallbacks that are always legal */
+  if (!made)
+    made = gen_mixed_add(gen, book, 0, event);
+  if (!made)
+    made = gen_mixed_modify(gen, book, 0, 0, event);
+  if (!made)
+    gen_event(event, EV_ADD, book, (int)gen_below(gen, 2), gen_fresh_id(gen, book),
+              (int32_t)gen->books[book].mid, gen_quantity(gen));
+}
+
+/* -----------------------------------------------------------------------------
+ * Error injection
+ * -------------------------------------------------------------------------- */
+static void gen_burst_start(gen_t *gen, int book)
+{
+  int32_t price;
+  int     side = (int)gen_below(gen, 2);
+
+  if (!gen_add_price(gen, book, side, 0, &price)) {
+    side ^= 1;
+    if (!gen_add_price(gen, book, side, 0, &price))
+      return;
+  }
+  gen->burst_book  = book;
+  gen->burst_left  = BURST_ADDS;
+  gen->burst_index = 0;
+  gen->burst_side  = side;
+  gen->burst_price = price;
+  gen->burst_base  = (BURST_ID_TAG << 56) | ((gen_random(gen) & 0xFFFFFFFFFFull) << 8);
+}
+
+/* Flipping bits i and i + 13 (i = 0 to 3, 17 to 27) leaves both set hashes unchanged, so these IDs
+ * all share one set in each half. */
+static uint64_t gen_burst_id(const gen_t *gen, int index)
+{
+  static const uint64_t kernel[5] = {
+    0x2001ull, 0x4002ull, 0x8004ull, 0x10008ull, 0x2001ull << 17
+  };
+  uint64_t id = gen->burst_base;
+  int      bit;
+
+  for (bit = 0; bit < 5; bit++)
+    if (index & (1 << bit))
+      id ^= kernel[bit];
+  return id;
+}
+
+static int gen_inject(gen_t *gen, int book, gen_event_t *event)
+{
+  const book_state_t *state  = &gen->shadow->books[book];
+  gen_book_t         *entry  = &gen->books[book];
+  int                 budget = entry->clears < MAX_CLEARS;
+  uint32_t            kind   = gen_below(gen, 100);
+  int                 side   = (int)gen_below(gen, 2);
+  const order_t      *order  = gen_pick_order(gen, book, side, 0);
+  int32_t             price;
+
+  if (!budget || kind >= 96) {
+    gen_event(event, gen_below(gen, 3) == 0 ? EV_NONE : 6 + (int)gen_below(gen, 2), book, side,
+              gen_random(gen), (int32_t)gen_random(gen), (uint32_t)gen_random(gen));
+    return 1;
+  }
+
+  entry->recover = (int)gen_below(gen, 4);
+  if (kind < 12) {
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), (int32_t)entry->mid, gen_quantity(gen));
+    event->seq_set = 1;
+    event->seq     = state->armed ? state->expected + (gen_below(gen, 4) ? 1 + gen_below(gen, 1000) : (uint32_t)-1)
+                                  : entry->arm_seq;
+    if (!state->armed)
+      return 0;
+    return 1;
+  }
+  if (kind < 24 && order) {
+    gen_event(event, EV_ADD, book, (int)gen_below(gen, 2), order->id, order->price, gen_quantity(gen));
+    return 1;
+  }
+  if (kind < 36) {
+    static const int types[3] = {EV_MODIFY, EV_DELETE, EV_EXECUTE};
+
+    gen_event(event, types[gen_below(gen, 3)], book, side, (UNKNOWN_ID_TAG << 56) | (gen_random(gen) >> 8),
+              (int32_t)entry->mid, gen_quantity(gen));
+    return 1;
+  }
+  if (kind < 48) {
+    if (order && gen_below(gen, 3)) {
+      gen_event(event, gen_below(gen, 2) ? EV_MODIFY : EV_EXECUTE, book, side, order->id, order->price, 0);
+      return 1;
+    }
+    if (gen_add_price(gen, book, side, 0, &price)) {
+      gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), price, 0);
+      return 1;
+    }
+    return 0;
+  }
+  if (kind < 60 && order) {
+    gen_event(event, EV_EXECUTE, book, side, order->id, 0, order->qty + 1 + gen_below(gen, 50));
+    return 1;
+  }
+  if (kind < 72 && state->anchored[side]) {
+    int64_t key = gen_below(gen, 2) ? state->anchor[side] + WINDOW_KEYS + gen_below(gen, 100)
+                                    : state->anchor[side] - 1 - gen_below(gen, 100);
+
+    if (order && gen_below(gen, 2))
+      gen_event(event, EV_MODIFY, book, side, order->id, key_price(side, key), gen_quantity(gen));
+    else
+      gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, key), gen_quantity(gen));
+    return 1;
+  }
+  if (kind < 80 && order) {
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), order->price, UINT32_MAX - gen_below(gen, 4));
+    return 1;
+  }
+  if (kind < 84) {
+    gen_burst_start(gen, book);
+    return 0;
+  }
+  if (kind < 90 && entry->clears < MAX_CLEARS - 1) {
+    gen_event(event, EV_CLEAR, book, side, 0, 0, 0);
+    return 1;
+  }
+  return 0;
+}
+
+/* A stale book sees a few dropped events, then a clear, while its clear budget lasts */
+static int gen_recover(gen_t *gen, int book, gen_event_t *event)
+{
+  gen_book_t *entry = &gen->books[book];
+
+  if (!gen->shadow->books[book].stale)
+    return 0;
+  if (entry->recover > 0 || entry->clears >= MAX_CLEARS) {
+    if (entry->recover > 0)
+      entry->recover--;
+    gen_event(event, EV_ADD, book, (int)gen_below(gen, 2), gen_fresh_id(gen, book), (int32_t)entry->mid,
+              gen_quantity(gen));
+    return 1;
+  }
+  gen_event(event, EV_CLEAR, book, (int)gen_below(gen, 2), 0, 0, 0);
+  return 1;
+}
+
+static int gen_pick_book(gen_t *gen)
+{
+  int book;
+
+  do
+    book = (int)gen_below(gen, NUM_BOOKS);
+  while (!(gen->books_mask & (1u << book)));
+  return book;
+}
+
+static void gen_mixed(gen_t *gen, gen_event_t *event)
+{
+  int book;
+  int crossing = 0;
+
+  /* Stash burst in progress */
+  if (gen->burst_left > 0) {
+    book = gen->burst_book;
+    if (!gen->shadow->books[book].stale) {
+      gen_event(event, EV_ADD, book, gen->burst_side, gen_burst_id(gen, gen->burst_index++), gen->burst_price,
+                gen_quantity(gen));
+      gen->burst_left--;
+      return;
+    }
+    gen->burst_left = 0;
+  }
+
+  book = gen_pick_book(gen);
+  if (gen->profile == GEN_CROSSED && gen_below(gen, 2) && (gen->books_mask & (1u << gen->focus_book)))
+    book = gen->focus_book;
+  crossing = gen->profile == GEN_CROSSED && book == gen->focus_book;
+
+  if (gen_recover(gen, book, event))
+    return;
+  if (gen->profile == GEN_ERRORS && gen_below(gen, 200) == 0 && gen_inject(gen, book, event))
+    return;
+  if (gen->burst_left > 0) {
+    gen_mixed(gen, event);
+    return;
+  }
+  gen_mixed_normal(gen, book, crossing, event);
+}
+
+/* -----------------------------------------------------------------------------
+ * Drain and modify stream
+ * -------------------------------------------------------------------------- */
+static void gen_plan_drain(gen_t *gen)
+{
+  int     side  = gen->focus_side;
+  int64_t first = price_key(side, (int32_t)(side == ASK ? gen->base + 1 + gen_below(gen, 3)
+                                                         : gen->base - 1 - gen_below(gen, 3)));
+  int     level;
+
+  gen->plan_size     = 0;
+  gen->plan_position = 0;
+  for (level = 0; level < PLAN_LEVELS; level++) {
+    int64_t key    = first + 7 * level + (level ? (int64_t)gen_below(gen, 7) - 3 : 0);
+    int     orders = 1 + (int)gen_below(gen, 3);
+
+    while (orders--) {
+      plan_order_t *order = &gen->plan[gen->plan_size++];
+
+      order->price = key_price(side, key);
+      order->id    = gen_fresh_id(gen, gen->focus_book);
+      order->qty   = gen_quantity(gen);
+    }
+  }
+}
+
+static void gen_plan_ladder(gen_t *gen)
+{
+  int     side = gen->focus_side;
+  int64_t key  = price_key(side, (int32_t)(side == ASK ? gen->base + 1 : gen->base - 1));
+  int     level;
+
+  gen->ring_head = 0;
+  gen->ring_size = LADDER_ORDERS;
+  gen->plan_position = 0;
+  for (level = 0; level < LADDER_ORDERS; level++) {
+    gen->plan[level].price = key_price(side, key);
+    gen->plan[level].id    = gen_fresh_id(gen, gen->focus_book);
+    gen->plan[level].qty   = gen_quantity(gen);
+    key += 1 + gen_below(gen, 3);
+  }
+}
+
+/* The opposite side holds one level for the whole run, placed clear of the focus side */
+static void gen_opposite(gen_t *gen, gen_event_t *event)
+{
+  int     side  = gen->focus_side ^ 1;
+  int32_t price = (int32_t)(side == ASK ? gen->base + 200 : gen->base - 200);
+
+  gen_event(event, EV_ADD, gen->focus_book, side, gen_fresh_id(gen, gen->focus_book), price, gen_quantity(gen));
+}
+
+static int gen_single_recover(gen_t *gen, gen_event_t *event)
+{
+  int book = gen->focus_book;
+
+  if (!gen->shadow->books[book].stale || gen->books[book].clears >= MAX_CLEARS)
+    return 0;
+  gen_event(event, EV_CLEAR, book, 0, 0, 0, 0);
+  gen->phase = 0;
+  return 1;
+}
+
+static void gen_drain(gen_t *gen, gen_event_t *event)
+{
+  int           book = gen->focus_book;
+  plan_order_t *order;
+
+  if (gen_single_recover(gen, event))
+    return;
+
+  if (gen->phase == 0) {
+    gen_opposite(gen, event);
+    gen_plan_drain(gen);
+    gen->phase = 1;
+    return;
+  }
+
+  order = &gen->plan[gen->plan_position++];
+  if (gen->phase == 1)
+    gen_event(event, EV_ADD, book, gen->focus_side, order->id, order->price, order->qty);
+  else
+    gen_event(event, EV_DELETE, book, gen->focus_side, order->id, 0, 0);
+
+  if (gen->plan_position == gen->plan_size) {
+    gen->plan_position = 0;
+    if (gen->phase == 2) {
+      gen->base = gen->books[book].mid + (int64_t)gen_below(gen, 41) - 20;
+      gen_plan_drain(gen);
+    }
+    gen->phase = gen->phase == 1 ? 2 : 1;
+  }
+}
+
+static void gen_modify_stream(gen_t *gen, gen_event_t *event)
+{
+  int                 book  = gen->focus_book;
+  int                 side  = gen->focus_side;
+  const book_state_t *state = &gen->shadow->books[book];
+  plan_order_t       *head;
+  plan_order_t       *tail;
+  int64_t             key;
+
+  if (gen_single_recover(gen, event))
+    return;
+
+  switch (gen->phase) {
+  case 0:
+    gen_opposite(gen, event);
+    gen_plan_ladder(gen);
+    gen->phase = 1;
+    return;
+
+  case 1:
+    head = &gen->plan[gen->plan_position++];
+    gen_event(event, EV_ADD, book, side, head->id, head->price, head->qty);
+    if (gen->plan_position == LADDER_ORDERS)
+      gen->phase = 2;
+    return;
+
+  case 2:
+    head = &gen->plan[gen->ring_head];
+    tail = &gen->plan[(gen->ring_head + gen->ring_size - 1) % LADDER_ORDERS];
+    key  = price_key(side, tail->price) + 1 + gen_below(gen, 3);
+    if (key <= state->anchor[side] + WINDOW_KEYS - 1) {
+      head->price = key_price(side, key);
+      head->qty   = gen_quantity(gen);
+      gen_event(event, EV_MODIFY, book, side, head->id, head->price, head->qty);
+      gen->ring_head = (gen->ring_head + 1) % LADDER_ORDERS;
+      return;
+    }
+    gen->phase = 3;
+    /* fall through */
+
+  default:
+    head = &gen->plan[gen->ring_head];
+    gen_event(event, EV_DELETE, book, side, head->id, 0, 0);
+    gen->ring_head = (gen->ring_head + 1) % LADDER_ORDERS;
+    if (--gen->ring_size == 0) {
+      gen->base = gen->books[book].mid + (int64_t)gen_below(gen, 41) - 20;
+      gen_plan_ladder(gen);
+      gen->phase = 1;
+    }
+    return;
+  }
+}
+
+/* -----------------------------------------------------------------------------
+ * Fill
+ * -------------------------------------------------------------------------- */
+static void gen_fill(gen_t *gen, gen_event_t *event)
+{
+  int book = gen_pick_book(gen);
+  int side = (int)gen_below(gen, 2);
+  int tries;
+
+  if (gen_recover(gen, book, event))
+    return;
+
+  if (gen_total_orders(gen) < FILL_TARGET) {
+    const level_t *own   = gen_best(gen, book, side);
+    int64_t        depth = own ? gen_below(gen, 1200) : 0;
+    int64_t        mid   = gen->books[book].mid;
+
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book),
+              (int32_t)(side == ASK ? mid + 1 + depth : mid - 1 - depth), gen_quantity(gen));
+    return;
+  }
+
+  for (tries = 0; gen_book_orders(gen, book) == 0 && tries < 64; tries++)
+    book = gen_pick_book(gen);
+  if (gen->books[book].live[side].size == 0)
+    side ^= 1;
+  if (gen->books[book].live[side].size == 0) {
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), (int32_t)gen->books[book].mid, gen_quantity(gen));
+    return;
+  }
+  gen_event(event, EV_DELETE, book, side, gen_pick_order(gen, book, side, 0)->id, 0, 0);
+}
+
+/* -----------------------------------------------------------------------------
+ * Generator API
+ * -------------------------------------------------------------------------- */
+static void gen_setup_books(gen_t *gen)
+{
+  int book;
+  int side;
+
+  for (book = 0; book < NUM_BOOKS; book++) {
+    gen_book_t *entry = &gen->books[book];
+
+    for (side = 0; side < NUM_SIDES; side++)
+      entry->live[side].size = 0;
+    entry->clears  = 0;
+    entry->recover = 0;
+    entry->arm_seq = book == 0 ? 0xFFFFFF00u + gen_below(gen, 0x80) : (uint32_t)gen_random(gen);
+    if (!entry->next_id)
+      entry->next_id = ((gen_random(gen) & 0xFFFFFull) << 24) | gen_below(gen, 1u << 20);
+
+    /* Books 14 and 15 trade at negative prices and book 13 crosses zero */
+    if (book == 13)
+      entry->mid = 20;
+    else if (book >= 14)
+      entry->mid = -3000 - 500 * (book - 14) - (int64_t)gen_below(gen, 100);
+    else
+      entry->mid = 20000 + 1000 * book + (int64_t)gen_below(gen, 100);
+  }
+
+  gen->phase       = 0;
+  gen->burst_left  = 0;
+  gen->base        = gen->books[gen->focus_book].mid;
+}
+
+static void gen_restart(void)
+{
+  if (!gen_main)
+    return;
+  model_release(gen_main->shadow);
+  model_init(gen_main->shadow);
+  gen_setup_books(gen_main);
+}
+
+void sdw_gen_init(unsigned seed, int profile)
+{
+  gen_t *gen = gen_main;
+  int    book;
+  int    side;
+
+  if (!gen) {
+    gen = (gen_t *)calloc(1, sizeof(gen_t));
+    if (!gen) {
+      fprintf(stderr, "sdw_gen: out of memory\n");
+      abort();
+    }
+    gen->shadow = model_create();
+    gen_main    = gen;
+  } else {
+    model_release(gen->shadow);
+    model_init(gen->shadow);
+    for (book = 0; book < NUM_BOOKS; book++) {
+      for (side = 0; side < NUM_SIDES; side++)
+        gen->books[book].live[side].size = 0;
+      gen->books[book].next_id = 0;
+    }
+  }
+
+  gen->rng        = 0x5DEECE66Dull ^ ((uint64_t)seed << 17) ^ seed;
+  gen->profile    = profile;
+  gen->books_mask = 0xFFFF;
+  gen->stamp      = 1000000000ull + gen_below(gen, 1000000);
+  gen->focus_book = (int)(seed & 15);
+  gen->focus_side = (int)((seed >> 4) & 1);
+  gen_setup_books(gen);
+}
+
+void sdw_gen_next(svBitVecVal *beat)
+{
+  gen_event_t event;
+
+  if (!gen_main)
+    sdw_gen_init(1, GEN_MIXED);
+
+  switch (gen_main->profile) {
+  case GEN_DRAIN:
+    gen_drain(gen_main, &event);
+    break;
+  case GEN_MODIFY_STREAM:
+    gen_modify_stream(gen_main, &event);
+    break;
+  case GEN_FILL:
+    gen_fill(gen_main, &event);
+    break;
+  default:
+    gen_mixed(gen_main, &event);
+    break;
+  }
+  gen_commit(gen_main, &event, beat);
+}
+
+void sdw_gen_set_rate_hint(int books_mask)
+{
+  if (!gen_main)
+    sdw_gen_init(1, GEN_MIXED);
+  gen_main->books_mask = (unsigned)books_mask & 0xFFFF;
+  if (!gen_main->books_mask)
+    gen_main->books_mask = 0xFFFF;
+}
+
+int sdw_gen_live_orders(void)
+{
+  return gen_main ? gen_total_orders(gen_main) : 0;
+}

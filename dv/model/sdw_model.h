@@ -1,0 +1,109 @@
+/* =============================================================================
+ * sdw_model.h : reference model and event generator API
+ * ============================================================================= */
+
+#ifndef SDW_MODEL_H
+#define SDW_MODEL_H
+
+#ifdef SDW_DPI
+#include "svdpi.h"
+#else
+#include <stdint.h>
+typedef uint32_t svBitVecVal;
+#endif
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* -----------------------------------------------------------------------------
+ * Sizes and encodings
+ * -------------------------------------------------------------------------- */
+#define SDW_BEAT_WORDS     8
+#define SDW_NUM_BOOKS      16
+#define SDW_MAX_ORDERS     32768
+
+#define SDW_EV_ADD         1
+#define SDW_EV_MODIFY      2
+#define SDW_EV_DELETE      3
+#define SDW_EV_EXECUTE     4
+#define SDW_EV_CLEAR       5
+
+#define SDW_SIDE_BID       0
+#define SDW_SIDE_ASK       1
+
+#define SDW_ERR_SEQ_GAP    1
+#define SDW_ERR_TYPE       2
+#define SDW_ERR_DUP_ADD    3
+#define SDW_ERR_UNKNOWN    4
+#define SDW_ERR_ZERO_QTY   5
+#define SDW_ERR_OVER_EXEC  6
+#define SDW_ERR_STASH_FULL 7
+#define SDW_ERR_OVF_FULL   8
+#define SDW_ERR_QTY_OVF    9
+#define SDW_ERR_WINDOW     10
+#define SDW_ERR_SNAP_BUSY  11
+
+/* Counter register byte offsets */
+#define SDW_CNT_EVENTS     0x040
+#define SDW_CNT_RECORDS    0x044
+#define SDW_CNT_ADD        0x048
+#define SDW_CNT_MODIFY     0x04C
+#define SDW_CNT_DELETE     0x050
+#define SDW_CNT_EXECUTE    0x054
+#define SDW_CNT_CLEAR      0x058
+#define SDW_CNT_ERR_BASE   0x060
+
+/* Returned by sdw_model_counter for a register the model does not predict */
+#define SDW_UNMODELED      0xFFFFFFFFu
+
+/* Generator profiles */
+#define GEN_MIXED          0
+#define GEN_DRAIN          1
+#define GEN_MODIFY_STREAM  2
+#define GEN_ERRORS         3
+#define GEN_CROSSED        4
+#define GEN_FILL           5
+
+/* -----------------------------------------------------------------------------
+ * Model
+ * -------------------------------------------------------------------------- */
+/* A reset also empties the generator's books, so a beat drawn before the reset
+ * and not yet accepted must be dropped rather than offered again. */
+void     sdw_model_reset(void);
+int      sdw_model_apply(const svBitVecVal *beat, svBitVecVal *rec0, svBitVecVal *rec1);
+int      sdw_model_stale(int book);
+int      sdw_model_epoch(int book);
+unsigned sdw_model_err_count(int bit);
+unsigned sdw_model_err_status(void);
+unsigned sdw_model_counter(int offset);
+int      sdw_model_level_count(int book, int side);
+void     sdw_model_level(int book, int side, int index, int *price, unsigned *qty, unsigned *count);
+int      sdw_model_live_orders(void);
+int      sdw_model_anchor(int book, int side, long long *anchor);
+
+/* APB write mirrors, called only while no event is in flight */
+void     sdw_model_err_clear(unsigned mask);
+void     sdw_model_counter_clear(void);
+
+/* Internal consistency walk, returns the number of faults found */
+int      sdw_model_audit(void);
+
+/* Order table candidate sets of one order ID */
+void     sdw_model_hash(int book, unsigned long long order_id, unsigned *set0, unsigned *set1);
+
+/* -----------------------------------------------------------------------------
+ * Generator
+ * -------------------------------------------------------------------------- */
+void     sdw_gen_init(unsigned seed, int profile);
+void     sdw_gen_next(svBitVecVal *beat);
+void     sdw_gen_set_rate_hint(int books_mask);
+
+/* Live orders in the generator's own copy of the books */
+int      sdw_gen_live_orders(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

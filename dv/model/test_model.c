@@ -1,0 +1,801 @@
+/* =============================================================================
+ * test_model.c : directed and generator checks of the reference model
+ * ============================================================================= */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <time.h>
+
+#include "sdw_model.h"
+
+#define ADD     1
+#define MODIFY  2
+#define DELETE  3
+#define EXECUTE 4
+#define CLEAR   5
+
+#define BID     0
+#define ASK     1
+
+/* Expected flags */
+#define STALE    1
+#define CROSSED  2
+#define REJECTED 4
+
+static int passed;
+static int failed;
+static uint64_t stamp = 0x0123456700000000ull;
+
+/* -----------------------------------------------------------------------------
+ * Bit fields
+ * -------------------------------------------------------------------------- */
+static void put_field(svBitVecVal *words, int lsb, int width, uint64_t value)
+{
+  int bit;
+
+  for (bit = 0; bit < width; bit++)
+    if ((value >> bit) & 1)
+      words[(lsb + bit) / 32] |= 1u << ((lsb + bit) % 32);
+}
+
+static uint64_t get_field(const svBitVecVal *words, int lsb, int width)
+{
+  uint64_t value = 0;
+  int      bit;
+
+  for (bit = 0; bit < width; bit++)
+    if ((words[(lsb + bit) / 32] >> ((lsb + bit) % 32)) & 1)
+      value |= 1ull << bit;
+  return value;
+}
+
+static void make_beat(svBitVecVal *beat, int type, int book, int side, uint64_t id, int32_t price, uint32_t qty,
+                      uint32_t seq, uint64_t time)
+{
+  memset(beat, 0, 8 * sizeof(svBitVecVal));
+  put_field(beat, 0, 3, (uint64_t)type);
+  put_field(beat, 8, 4, (uint64_t)book);
+  put_field(beat, 16, 1, (uint64_t)side);
+  put_field(beat, 32, 64, id);
+  put_field(beat, 96, 32, (uint32_t)price);
+  put_field(beat, 128, 32, qty);
+  put_field(beat, 160, 32, seq);
+  put_field(beat, 192, 64, time);
+}
+
+/* -----------------------------------------------------------------------------
+ * Directed cases
+ * -------------------------------------------------------------------------- */
+typedef struct {
+  const char *name;
+  int         type;
+  int         book;
+  int         side;
+  uint64_t    id;
+  int32_t     price;
+  uint32_t    qty;
+  uint32_t    seq;
+
+  int         event_side;
+  int         flags;
+  int         bid_valid;
+  int32_t     bid_price;
+  uint32_t    bid_qty;
+  int         ask_valid;
+  int32_t     ask_price;
+  uint32_t    ask_qty;
+  unsigned    best_count;
+  int         levels;
+  int32_t     price0;
+  uint32_t    qty0;
+  unsigned    count0;
+  int32_t     price1;
+  uint32_t    qty1;
+  unsigned    count1;
+} step_t;
+
+static void print_beat(const char *label, const svBitVecVal *beat)
+{
+  int word;
+
+  printf("    %s", label);
+  for (word = 7; word >= 0; word--)
+    printf(" %08x", beat[word]);
+  printf("\n");
+}
+
+static void check(int condition, const char *name, const char *detail)
+{
+  if (condition) {
+    passed++;
+  } else {
+    failed++;
+    printf("FAIL %s: %s\n", name, detail);
+  }
+}
+
+static void run_step(const step_t *step)
+{
+  svBitVecVal beat[8];
+  svBitVecVal got[2][8];
+  svBitVecVal want[2][8];
+  int         beats;
+  int         want_beats = step->levels ? 2 : 1;
+
+  stamp += 0x10001;
+  make_beat(beat, step->type, step->book, step->side, step->id, step->price, step->qty, step->seq, stamp);
+  beats = sdw_model_apply(beat, got[0], got[1]);
+
+  memset(want, 0, sizeof(want));
+  put_field(want[0], 0, 3, 1);
+  put_field(want[0], 3, 3, (uint64_t)step->type);
+  put_field(want[0], 6, 1, (uint64_t)step->event_side);
+  put_field(want[0], 7, 4, (uint64_t)step->book);
+  put_field(want[0], 11, 1, (step->flags & STALE) != 0);
+  put_field(want[0], 12, 1, (step->flags & CROSSED) != 0);
+  put_field(want[0], 13, 1, (step->flags & REJECTED) != 0);
+  put_field(want[0], 14, 1, (uint64_t)step->bid_valid);
+  put_field(want[0], 15, 1, (uint64_t)step->ask_valid);
+  put_field(want[0], 16, 16, step->best_count);
+  put_field(want[0], 32, 32, step->seq);
+  put_field(want[0], 64, 64, stamp);
+  put_field(want[0], 128, 32, (uint32_t)step->bid_price);
+  put_field(want[0], 160, 32, step->bid_qty);
+  put_field(want[0], 192, 32, (uint32_t)step->ask_price);
+  put_field(want[0], 224, 32, step->ask_qty);
+
+  if (step->levels) {
+    put_field(want[1], 0, 3, 2);
+    put_field(want[1], 3, 2, (uint64_t)step->levels);
+    put_field(want[1], 5, 1, (uint64_t)step->event_side);
+    put_field(want[1], 6, 4, (uint64_t)step->book);
+    put_field(want[1], 32, 32, step->seq);
+    put_field(want[1], 64, 32, (uint32_t)step->price0);
+    put_field(want[1], 96, 32, step->qty0);
+    put_field(want[1], 128, 16, step->count0);
+    if (step->levels == 2) {
+      put_field(want[1], 160, 32, (uint32_t)step->price1);
+      put_field(want[1], 192, 32, step->qty1);
+      put_field(want[1], 224, 16, step->count1);
+    }
+  }
+
+  if (beats == want_beats && !memcmp(got[0], want[0], sizeof(want[0])) &&
+      (want_beats == 1 || !memcmp(got[1], want[1], sizeof(want[1])))) {
+    passed++;
+    return;
+  }
+
+  failed++;
+  printf("FAIL %s: beats %d, expected %d\n", step->name, beats, want_beats);
+  print_beat("got  0:", got[0]);
+  print_beat("want 0:", want[0]);
+  if (beats == 2 || want_beats == 2) {
+    print_beat("got  1:", got[1]);
+    print_beat("want 1:", want[1]);
+  }
+}
+
+static void run_steps(const step_t *steps, int count)
+{
+  int index;
+
+  for (index = 0; index < count; index++)
+    run_step(&steps[index]);
+}
+
+#define COUNT(array) ((int)(sizeof(array) / sizeof((array)[0])))
+
+/* -----------------------------------------------------------------------------
+ * Level changes at and away from the touch
+ * -------------------------------------------------------------------------- */
+static const step_t book_steps[] = {
+  {"add first bid", ADD, 1, BID, 11, 1000, 10, 100,
+   BID, 0, 1, 1000, 10, 0, 0, 0, 1, 0},
+  {"add bid behind touch", ADD, 1, BID, 12, 999, 5, 101,
+   BID, 0, 1, 1000, 10, 0, 0, 0, 1, 1, 999, 5, 1},
+  {"add bid at touch", ADD, 1, BID, 13, 1000, 7, 102,
+   BID, 0, 1, 1000, 17, 0, 0, 0, 2, 0},
+  {"add first ask", ADD, 1, ASK, 21, 1002, 4, 103,
+   ASK, 0, 1, 1000, 17, 1, 1002, 4, 1, 0},
+  {"add ask behind touch", ADD, 1, ASK, 22, 1005, 6, 104,
+   ASK, 0, 1, 1000, 17, 1, 1002, 4, 1, 1, 1005, 6, 1},
+  {"modify size at touch, beat side ignored", MODIFY, 1, ASK, 11, 1000, 3, 105,
+   BID, 0, 1, 1000, 10, 1, 1002, 4, 2, 0},
+  {"modify size behind touch", MODIFY, 1, BID, 12, 999, 8, 106,
+   BID, 0, 1, 1000, 10, 1, 1002, 4, 2, 1, 999, 8, 1},
+  {"partial execute at touch", EXECUTE, 1, BID, 13, 0, 2, 107,
+   BID, 0, 1, 1000, 8, 1, 1002, 4, 2, 0},
+  {"full execute behind touch", EXECUTE, 1, BID, 22, 0, 6, 108,
+   ASK, 0, 1, 1000, 8, 1, 1002, 4, 1, 1, 1005, 0, 0},
+  {"delete empties the last ask", DELETE, 1, BID, 21, 0, 0, 109,
+   ASK, 0, 1, 1000, 8, 0, 0, 0, 0, 1, 1002, 0, 0},
+  {"delete at touch keeps the level", DELETE, 1, BID, 11, 0, 0, 110,
+   BID, 0, 1, 1000, 5, 0, 0, 0, 1, 0},
+  {"execute empties the best bid", EXECUTE, 1, BID, 13, 0, 5, 111,
+   BID, 0, 1, 999, 8, 0, 0, 0, 1, 1, 1000, 0, 0},
+  {"add ask again", ADD, 1, ASK, 23, 1001, 9, 112,
+   ASK, 0, 1, 999, 8, 1, 1001, 9, 1, 0},
+  {"add bid 995", ADD, 1, BID, 14, 995, 2, 113,
+   BID, 0, 1, 999, 8, 1, 1001, 9, 1, 1, 995, 2, 1},
+  {"add bid 990", ADD, 1, BID, 15, 990, 3, 114,
+   BID, 0, 1, 999, 8, 1, 1001, 9, 1, 1, 990, 3, 1},
+  {"modify moves between two inner levels", MODIFY, 1, BID, 14, 992, 4, 115,
+   BID, 0, 1, 999, 8, 1, 1001, 9, 1, 2, 995, 0, 0, 992, 4, 1},
+  {"modify moves to a new best", MODIFY, 1, BID, 15, 1000, 6, 116,
+   BID, 0, 1, 1000, 6, 1, 1001, 9, 1, 1, 990, 0, 0},
+  {"modify joins the best and empties its level", MODIFY, 1, BID, 12, 1000, 1, 117,
+   BID, 0, 1, 1000, 7, 1, 1001, 9, 2, 1, 999, 0, 0},
+  {"add third order at best", ADD, 1, BID, 16, 1000, 1, 118,
+   BID, 0, 1, 1000, 8, 1, 1001, 9, 3, 0},
+  {"modify leaves the best in place", MODIFY, 1, BID, 16, 998, 5, 119,
+   BID, 0, 1, 1000, 7, 1, 1001, 9, 2, 1, 998, 5, 1},
+  {"bid crosses the ask", ADD, 1, BID, 17, 1001, 3, 120,
+   BID, CROSSED, 1, 1001, 3, 1, 1001, 9, 1, 0},
+  {"ask through the bid", ADD, 1, ASK, 24, 999, 1, 121,
+   ASK, CROSSED, 1, 1001, 3, 1, 999, 1, 1, 0},
+  {"delete crossing bid, still crossed", DELETE, 1, ASK, 17, 0, 0, 122,
+   BID, CROSSED, 1, 1000, 7, 1, 999, 1, 2, 1, 1001, 0, 0},
+  {"delete crossing ask", DELETE, 1, BID, 24, 0, 0, 123,
+   ASK, 0, 1, 1000, 7, 1, 1001, 9, 1, 1, 999, 0, 0},
+  {"modify same size same price", MODIFY, 1, BID, 14, 992, 4, 124,
+   BID, 0, 1, 1000, 7, 1, 1001, 9, 2, 1, 992, 4, 1},
+};
+
+static void test_levels(void)
+{
+  int      price;
+  unsigned qty;
+  unsigned count;
+
+  sdw_model_reset();
+  run_steps(book_steps, COUNT(book_steps));
+
+  /* Final bid side 1000 (7, 2), 998 (5, 1), 992 (4, 1) */
+  check(sdw_model_level_count(1, BID) == 3, "level count", "bid side should hold 3 levels");
+  sdw_model_level(1, BID, 0, &price, &qty, &count);
+  check(price == 1000 && qty == 7 && count == 2, "level 0", "bid level 0 should be 1000/7/2");
+  sdw_model_level(1, BID, 1, &price, &qty, &count);
+  check(price == 998 && qty == 5 && count == 1, "level 1", "bid level 1 should be 998/5/1");
+  sdw_model_level(1, BID, 2, &price, &qty, &count);
+  check(price == 992 && qty == 4 && count == 1, "level 2", "bid level 2 should be 992/4/1");
+  check(sdw_model_level_count(1, ASK) == 1, "ask level count", "ask side should hold 1 level");
+  check(sdw_model_live_orders() == 5, "live orders", "5 orders should be live");
+  check(sdw_model_err_status() == 0, "no errors", "ERR_STATUS should be 0");
+  check(sdw_model_audit() == 0, "audit", "model audit reported faults");
+}
+
+/* -----------------------------------------------------------------------------
+ * Sequence, stale and clear
+ * -------------------------------------------------------------------------- */
+static const step_t sequence_steps[] = {
+  {"first event arms", ADD, 2, BID, 1, 500, 1, 7,
+   BID, 0, 1, 500, 1, 0, 0, 0, 1, 0},
+  {"gap", ADD, 2, BID, 2, 500, 1, 9,
+   BID, STALE | REJECTED, 1, 500, 1, 0, 0, 0, 1, 0},
+  {"stale book drops", ADD, 2, BID, 3, 500, 1, 8,
+   BID, STALE | REJECTED, 1, 500, 1, 0, 0, 0, 1, 0},
+  {"clear", CLEAR, 2, ASK, 0, 0, 0, 0x55,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"arm after clear", ADD, 2, BID, 1, 500, 1, 0xFFFFFFFFu,
+   BID, 0, 1, 500, 1, 0, 0, 0, 1, 0},
+  {"sequence wraps", ADD, 2, BID, 4, 501, 2, 0,
+   BID, 0, 1, 501, 2, 0, 0, 0, 1, 0},
+  {"type 6", 6, 2, ASK, 0, 0, 0, 1,
+   ASK, REJECTED, 1, 501, 2, 0, 0, 0, 0, 0},
+  {"type 0 advances sequence", 0, 2, BID, 0, 0, 0, 2,
+   BID, REJECTED, 1, 501, 2, 0, 0, 0, 1, 0},
+  {"after type errors", ADD, 2, BID, 5, 499, 3, 3,
+   BID, 0, 1, 501, 2, 0, 0, 0, 1, 1, 499, 3, 1},
+  {"type 7 with gap is a gap", 7, 2, BID, 0, 0, 0, 99,
+   BID, STALE | REJECTED, 1, 501, 2, 0, 0, 0, 1, 0},
+  {"clear again", CLEAR, 2, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"undefined type arms", 6, 2, BID, 0, 0, 0, 40,
+   BID, REJECTED, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"type 6 armed the book, so 50 is a gap", ADD, 2, BID, 1, 500, 1, 50,
+   BID, STALE | REJECTED, 0, 0, 0, 0, 0, 0, 0, 0},
+};
+
+static void test_sequence(void)
+{
+  sdw_model_reset();
+  run_steps(sequence_steps, COUNT(sequence_steps));
+  check(sdw_model_err_count(1) == 3, "seq gap count", "ERR_SEQ_GAP should count 3");
+  check(sdw_model_err_count(2) == 3, "type count", "ERR_TYPE should count 3");
+  check(sdw_model_err_status() == 0x6, "status", "ERR_STATUS should be 0x6");
+  check(sdw_model_epoch(2) == 2, "epoch", "book 2 should be at epoch 2");
+  check(sdw_model_stale(2) == 1 && sdw_model_stale(1) == 0, "stale", "only book 2 should be stale");
+  check(sdw_model_counter(0x034) == 0x200, "EPOCH_LO", "EPOCH_LO should be 0x200");
+}
+
+/* -----------------------------------------------------------------------------
+ * Order-table errors
+ * -------------------------------------------------------------------------- */
+static const step_t table_steps[] = {
+  {"arm", ADD, 2, BID, 5, 600, 5, 1000,
+   BID, 0, 1, 600, 5, 0, 0, 0, 1, 0},
+  {"duplicate add", ADD, 2, ASK, 5, 700, 1, 1001,
+   ASK, STALE | REJECTED, 1, 600, 5, 0, 0, 0, 0, 0},
+  {"same ID in another book", ADD, 3, BID, 5, 600, 5, 0,
+   BID, 0, 1, 600, 5, 0, 0, 0, 1, 0},
+  {"clear 2", CLEAR, 2, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"arm 2", ADD, 2, BID, 6, 600, 5, 50,
+   BID, 0, 1, 600, 5, 0, 0, 0, 1, 0},
+  {"unknown delete keeps beat side", DELETE, 2, ASK, 7, 0, 0, 51,
+   ASK, STALE | REJECTED, 1, 600, 5, 0, 0, 0, 0, 0},
+  {"clear 2 again", CLEAR, 2, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"zero add", ADD, 2, BID, 8, 600, 0, 60,
+   BID, STALE | REJECTED, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"clear after zero add", CLEAR, 2, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"add for zero modify", ADD, 2, BID, 9, 600, 5, 70,
+   BID, 0, 1, 600, 5, 0, 0, 0, 1, 0},
+  {"zero modify", MODIFY, 2, ASK, 9, 601, 0, 71,
+   BID, STALE | REJECTED, 1, 600, 5, 0, 0, 0, 1, 0},
+  {"clear after zero modify", CLEAR, 2, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"add for zero execute", ADD, 2, ASK, 10, 700, 5, 80,
+   ASK, 0, 0, 0, 0, 1, 700, 5, 1, 0},
+  {"zero execute", EXECUTE, 2, BID, 10, 0, 0, 81,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 700, 5, 1, 0},
+  {"over-execute setup 1", ADD, 4, BID, 1, 300, 5, 0,
+   BID, 0, 1, 300, 5, 0, 0, 0, 1, 0},
+  {"over-execute setup 2", ADD, 4, BID, 2, 300, 4, 1,
+   BID, 0, 1, 300, 9, 0, 0, 0, 2, 0},
+  {"over-execute applies", EXECUTE, 4, BID, 1, 0, 7, 2,
+   BID, STALE, 1, 300, 4, 0, 0, 0, 1, 0},
+  {"after over-execute the book is stale", EXECUTE, 4, BID, 2, 0, 1, 3,
+   BID, STALE | REJECTED, 1, 300, 4, 0, 0, 0, 1, 0},
+  {"overflow setup", ADD, 5, ASK, 1, 100, 0xFFFFFFF0u, 0,
+   ASK, 0, 0, 0, 0, 1, 100, 0xFFFFFFF0u, 1, 0},
+  {"add overflows level", ADD, 5, ASK, 2, 100, 0x20, 1,
+   ASK, STALE, 0, 0, 0, 1, 100, 0x10, 2, 0},
+  {"exact maximum setup", ADD, 6, ASK, 1, 100, 0xFFFFFFF0u, 0,
+   ASK, 0, 0, 0, 0, 1, 100, 0xFFFFFFF0u, 1, 0},
+  {"level at exactly 2^32 - 1", ADD, 6, ASK, 2, 100, 0x0F, 1,
+   ASK, 0, 0, 0, 0, 1, 100, 0xFFFFFFFFu, 2, 0},
+  {"modify overflows level to 0", MODIFY, 6, ASK, 2, 100, 0x10, 2,
+   ASK, STALE, 0, 0, 0, 1, 100, 0, 2, 0},
+};
+
+static void test_table_errors(void)
+{
+  int      price;
+  unsigned qty;
+  unsigned count;
+
+  sdw_model_reset();
+  run_steps(table_steps, COUNT(table_steps));
+  check(sdw_model_err_count(3) == 1, "dup count", "ERR_DUP_ADD should count 1");
+  check(sdw_model_err_count(4) == 1, "unknown count", "ERR_UNKNOWN should count 1");
+  check(sdw_model_err_count(5) == 3, "zero count", "ERR_ZERO_QTY should count 3");
+  check(sdw_model_err_count(6) == 1, "over count", "ERR_OVER_EXEC should count 1");
+  check(sdw_model_err_count(9) == 2, "qty ovf count", "ERR_QTY_OVF should count 2");
+  check(sdw_model_err_status() == 0x278, "status", "ERR_STATUS should be 0x278");
+  check(sdw_model_counter(0x00C) == 0x74, "STALE", "books 2, 4, 5, 6 should be stale");
+  check(sdw_model_stale(3) == 0, "book 3 valid", "book 3 should be valid");
+  sdw_model_level(4, BID, 0, &price, &qty, &count);
+  check(price == 300 && qty == 4 && count == 1, "over-execute level", "book 4 bid should be 300/4/1");
+  check(sdw_model_audit() == 0, "audit", "model audit reported faults");
+}
+
+/* -----------------------------------------------------------------------------
+ * Window and anchors
+ * -------------------------------------------------------------------------- */
+static const step_t window_steps[] = {
+  {"ask sets anchor 640", ADD, 7, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"ask at A + 4095", ADD, 7, ASK, 2, 4735, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 1, 4735, 1, 1},
+  {"ask at A", ADD, 7, ASK, 3, 640, 1, 2,
+   ASK, 0, 0, 0, 0, 1, 640, 1, 1, 0},
+  {"ask at A + 4096", ADD, 7, ASK, 4, 4736, 1, 3,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 640, 1, 1, 0},
+  {"clear 7", CLEAR, 7, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"bid sets anchor -1344", ADD, 7, BID, 1, 1000, 1, 10,
+   BID, 0, 1, 1000, 1, 0, 0, 0, 1, 0},
+  {"bid at key A", ADD, 7, BID, 2, 1344, 1, 11,
+   BID, 0, 1, 1344, 1, 0, 0, 0, 1, 0},
+  {"bid at key A + 4095", ADD, 7, BID, 3, -2751, 1, 12,
+   BID, 0, 1, 1344, 1, 0, 0, 0, 1, 1, -2751, 1, 1},
+  {"bid at key A - 1", ADD, 7, BID, 4, 1345, 1, 13,
+   BID, STALE | REJECTED, 1, 1344, 1, 0, 0, 0, 1, 0},
+  {"clear 7 again", CLEAR, 7, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"bid anchor again", ADD, 7, BID, 1, 1000, 1, 20,
+   BID, 0, 1, 1000, 1, 0, 0, 0, 1, 0},
+  {"bid at key A + 4096", ADD, 7, BID, 2, -2752, 1, 21,
+   BID, STALE | REJECTED, 1, 1000, 1, 0, 0, 0, 1, 0},
+  {"clear 7 third", CLEAR, 7, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"ask for modify", ADD, 7, ASK, 1, 1000, 1, 30,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"modify beyond window", MODIFY, 7, BID, 1, 5000, 1, 31,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"ask anchor 640 on book 8", ADD, 8, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"empty side loses anchor", DELETE, 8, ASK, 1, 0, 0, 1,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1000, 0, 0},
+  {"new anchor 8640", ADD, 8, ASK, 2, 9000, 2, 2,
+   ASK, 0, 0, 0, 0, 1, 9000, 2, 1, 0},
+  {"lone order keeps anchor across modify", MODIFY, 8, ASK, 2, 12735, 3, 3,
+   ASK, 0, 0, 0, 0, 1, 12735, 3, 1, 1, 9000, 0, 0},
+  {"modify to A + 4096", MODIFY, 8, ASK, 2, 12736, 3, 4,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 12735, 3, 1, 0},
+};
+
+static void test_window(void)
+{
+  long long anchor = 0;
+  int       valid;
+
+  sdw_model_reset();
+  run_steps(window_steps, 5);
+  valid = sdw_model_anchor(7, BID, &anchor);
+  check(!valid, "no anchor after clear", "bid side of book 7 should have no anchor");
+  run_steps(window_steps + 5, 1);
+  valid = sdw_model_anchor(7, BID, &anchor);
+  check(valid && anchor == -1344, "bid anchor", "bid anchor of book 7 should be -1344");
+  run_steps(window_steps + 6, COUNT(window_steps) - 6);
+  valid = sdw_model_anchor(8, ASK, &anchor);
+  check(valid && anchor == 8640, "ask anchor", "ask anchor of book 8 should be 8640");
+  check(sdw_model_err_count(10) == 5, "window count", "ERR_WINDOW should count 5");
+  check(sdw_model_audit() == 0, "audit", "model audit reported faults");
+}
+
+/* -----------------------------------------------------------------------------
+ * Hashes and stash
+ * -------------------------------------------------------------------------- */
+static void check_hash(int book, uint64_t id, unsigned want0, unsigned want1)
+{
+  unsigned set0;
+  unsigned set1;
+  char     text[128];
+
+  sdw_model_hash(book, id, &set0, &set1);
+  snprintf(text, sizeof(text), "book %d id %016llx: sets %04x %04x, expected %04x %04x", book,
+           (unsigned long long)id, set0, set1, want0, want1);
+  check(set0 == want0 && set1 == want1, "hash", text);
+}
+
+/* Flipping bit i and bit i + 13 (i = 0 to 3, or 17) leaves both hashes unchanged */
+static uint64_t colliding_id(uint64_t base, int index)
+{
+  static const uint64_t flips[5] = {0x2001ull, 0x4002ull, 0x8004ull, 0x10008ull, 0x40020000ull};
+  int                   bit;
+
+  for (bit = 0; bit < 5; bit++)
+    if (index & (1 << bit))
+      base ^= flips[bit];
+  return base;
+}
+
+static void add_run(int book, uint64_t base, int first, int last, int32_t price, uint32_t seq, int live_before,
+                    int full_at)
+{
+  int    index;
+  step_t step;
+
+  for (index = first; index <= last; index++) {
+    int live = live_before + index - first;
+
+    memset(&step, 0, sizeof(step));
+    step.name       = index == full_at ? "stash full" : "colliding add";
+    step.type       = ADD;
+    step.book       = book;
+    step.side       = BID;
+    step.id         = colliding_id(base, index);
+    step.price      = price;
+    step.qty        = 1;
+    step.seq        = seq + (uint32_t)(index - first);
+    step.event_side = BID;
+    step.bid_valid  = 1;
+    step.bid_price  = price;
+    if (index == full_at) {
+      step.flags      = STALE | REJECTED;
+      step.bid_qty    = (uint32_t)live;
+      step.best_count = (unsigned)live;
+    } else {
+      step.bid_qty    = (uint32_t)live + 1;
+      step.best_count = (unsigned)live + 1;
+    }
+    run_step(&step);
+  }
+}
+
+static void simple_step(const char *name, int type, int book, uint64_t id, uint32_t seq, int flags, int bid_valid,
+                        int32_t bid_price, uint32_t bid_qty, unsigned best_count)
+{
+  step_t step;
+
+  memset(&step, 0, sizeof(step));
+  step.name       = name;
+  step.type       = type;
+  step.book       = book;
+  step.id         = id;
+  step.qty        = 1;
+  step.seq        = seq;
+  step.flags      = flags;
+  step.bid_valid  = bid_valid;
+  step.bid_price  = bid_valid ? bid_price : 0;
+  step.bid_qty    = bid_qty;
+  step.best_count = best_count;
+  if (type == ADD)
+    step.price = bid_price;
+  run_step(&step);
+}
+
+static void test_stash(void)
+{
+  const uint64_t base  = 0x0000123456000000ull;
+  const uint64_t cross = 0x20011000ull;
+  const uint64_t shift = 0x20010ull;
+  unsigned       set0;
+  unsigned       set1;
+  unsigned       other0;
+  unsigned       other1;
+  int            index;
+  int            same = 1;
+
+  /* Hand-computed sets */
+  check_hash(0, 0, 0x0000, 0x1A5B);
+  check_hash(0, 1, 0x0001, 0x1E5A);
+  check_hash(1, 1, 0x0201, 0x0E5A);
+  check_hash(0, 1ull << 63, 0x0800, 0x12DB);
+  check_hash(3, 0, 0x0600, 0x025B);
+
+  sdw_model_hash(9, base, &set0, &set1);
+  for (index = 0; index < 32; index++) {
+    sdw_model_hash(9, colliding_id(base, index), &other0, &other1);
+    same &= other0 == set0 && other1 == set1;
+    sdw_model_hash(1, colliding_id(base ^ cross, index), &other0, &other1);
+    same &= other0 == set0 && other1 == set1;
+  }
+  check(same, "colliding IDs", "IDs built to collide do not share both sets");
+
+  /* Book 1 takes two ways in each set, so book 9 fills after 4 set adds and 16 stash adds */
+  sdw_model_reset();
+  add_run(1, base ^ cross, 0, 3, 700, 0, 0, -1);
+  add_run(9, base, 0, 20, 500, 0, 0, 20);
+  check(sdw_model_err_count(7) == 1, "stash full count", "ERR_STASH_FULL should count 1");
+  check(sdw_model_counter(0x02C) == 0x00100010u, "STASH_LEVEL full", "STASH_LEVEL should be 0x00100010");
+
+  /* Clearing book 9 frees its ways but not those of book 1 */
+  simple_step("clear 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  check(sdw_model_counter(0x02C) == 0x00100000u, "STASH_LEVEL after clear", "STASH_LEVEL should be 0x00100000");
+  add_run(9, base, 0, 20, 500, 100, 0, 20);
+  simple_step("clear 9 again", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  simple_step("clear 1", CLEAR, 1, 0, 0, 0, 0, 0, 0, 0);
+  add_run(9, base, 0, 24, 500, 300, 0, 24);
+  simple_step("clear 9 third", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+
+  /* A delete frees its way, a stash delete frees its entry */
+  add_run(9, base, 0, 23, 500, 400, 0, -1);
+  simple_step("delete from half 0 way 1", DELETE, 9, colliding_id(base, 2), 424, 0, 1, 500, 23, 23);
+  add_run(9, base, 24, 24, 500, 425, 23, -1);
+  simple_step("delete from stash entry 2", DELETE, 9, colliding_id(base, 10), 426, 0, 1, 500, 23, 23);
+  add_run(9, base, 25, 26, 500, 427, 23, 26);
+
+  /* Stale book 9 still holds all 16 stash entries. Family W shares only the half-0 set with x0,
+   * so the tie that placed x0 in half 0 leaves W seven ways where a half-1 tie-break gives eight. */
+  sdw_model_hash(10, base, &set0, &set1);
+  sdw_model_hash(10, base ^ shift, &other0, &other1);
+  check(other0 == set0 && other1 != set1, "family W sets", "family W should share only the half-0 set");
+  add_run(10, base, 0, 0, 500, 0, 0, -1);
+  add_run(10, base ^ shift, 0, 7, 500, 1, 1, 7);
+  check(sdw_model_err_count(7) == 5, "stash full total", "ERR_STASH_FULL should count 5");
+  check(sdw_model_audit() == 0, "audit", "model audit reported faults");
+}
+
+/* -----------------------------------------------------------------------------
+ * Counters
+ * -------------------------------------------------------------------------- */
+static const step_t counter_steps[] = {
+  {"c add 1", ADD, 0, BID, 1, 100, 5, 10,
+   BID, 0, 1, 100, 5, 0, 0, 0, 1, 0},
+  {"c add 2", ADD, 0, ASK, 2, 101, 5, 11,
+   ASK, 0, 1, 100, 5, 1, 101, 5, 1, 0},
+  {"c modify", MODIFY, 0, BID, 1, 100, 6, 12,
+   BID, 0, 1, 100, 6, 1, 101, 5, 1, 0},
+  {"c execute", EXECUTE, 0, BID, 1, 0, 1, 13,
+   BID, 0, 1, 100, 5, 1, 101, 5, 1, 0},
+  {"c delete", DELETE, 0, BID, 2, 0, 0, 14,
+   ASK, 0, 1, 100, 5, 0, 0, 0, 0, 1, 101, 0, 0},
+  {"c over-execute", EXECUTE, 0, BID, 1, 0, 9, 15,
+   BID, STALE, 0, 0, 0, 0, 0, 0, 0, 1, 100, 0, 0},
+  {"c stale drop", ADD, 0, BID, 3, 100, 1, 16,
+   BID, STALE | REJECTED, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"c clear", CLEAR, 0, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"c type 6", 6, 0, BID, 0, 0, 0, 77,
+   BID, REJECTED, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"c add 3", ADD, 0, BID, 3, 100, 1, 78,
+   BID, 0, 1, 100, 1, 0, 0, 0, 1, 0},
+};
+
+static void test_counters(void)
+{
+  int bit;
+  int quiet = 1;
+
+  sdw_model_reset();
+  run_steps(counter_steps, COUNT(counter_steps));
+  check(sdw_model_counter(0x040) == 10, "CNT_EVENTS", "CNT_EVENTS should be 10");
+  check(sdw_model_counter(0x044) == 10, "CNT_RECORDS", "CNT_RECORDS should be 10");
+  check(sdw_model_counter(0x048) == 3, "CNT_ADD", "CNT_ADD should be 3");
+  check(sdw_model_counter(0x04C) == 1, "CNT_MODIFY", "CNT_MODIFY should be 1");
+  check(sdw_model_counter(0x050) == 1, "CNT_DELETE", "CNT_DELETE should be 1");
+  check(sdw_model_counter(0x054) == 2, "CNT_EXECUTE", "CNT_EXECUTE should be 2");
+  check(sdw_model_counter(0x058) == 1, "CNT_CLEAR", "CNT_CLEAR should be 1");
+  check(sdw_model_counter(0x078) == 1, "CNT_ERR[6]", "CNT_ERR[6] should be 1");
+  check(sdw_model_counter(0x068) == 1, "CNT_ERR[2]", "CNT_ERR[2] should be 1");
+  check(sdw_model_counter(0x010) == 0x44, "ERR_STATUS", "ERR_STATUS should be 0x44");
+  check(sdw_model_counter(0x00C) == 0, "STALE", "no book should be stale");
+  check(sdw_model_counter(0x034) == 1, "EPOCH_LO", "EPOCH_LO should be 1");
+  check(sdw_model_counter(0x000) == 0x53445742u, "ID", "ID should read 0x53445742");
+  check(sdw_model_counter(0x05C) == SDW_UNMODELED, "CNT_REFILL", "CNT_REFILL is not predicted");
+
+  /* Rows that cannot be raised yet */
+  for (bit = 8; bit <= 11; bit += 3)
+    quiet &= sdw_model_err_count(bit) == 0 && sdw_model_counter(0x060 + 4 * bit) == 0;
+  check(quiet, "unbuilt errors", "ERR_OVF_FULL and ERR_SNAP_BUSY should stay 0");
+
+  sdw_model_err_clear(0x40);
+  check(sdw_model_err_status() == 0x4, "W1C", "ERR_STATUS should be 0x4 after clearing bit 6");
+  sdw_model_counter_clear();
+  check(sdw_model_counter(0x040) == 0 && sdw_model_err_count(2) == 0, "COUNTER_CLEAR", "counters should be 0");
+}
+
+/* -----------------------------------------------------------------------------
+ * Generator flows
+ * -------------------------------------------------------------------------- */
+typedef struct {
+  long     events;
+  long     two_beat;
+  long     two_level;
+  long     crossed;
+  long     guard_faults;
+  int      max_levels;
+  int      max_live;
+  uint64_t digest;
+  long     type_count[8];
+} flow_t;
+
+static void run_flow(unsigned seed, int profile, long events, flow_t *flow)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  long        index;
+  int         book;
+  int         side;
+
+  memset(flow, 0, sizeof(*flow));
+  sdw_model_reset();
+  sdw_gen_init(seed, profile);
+  flow->digest = 1469598103934665603ull;
+
+  for (index = 0; index < events; index++) {
+    int word;
+    int beats;
+
+    sdw_gen_next(beat);
+    beats = sdw_model_apply(beat, record[0], record[1]);
+    flow->events++;
+    flow->type_count[beat[0] & 7]++;
+    flow->two_beat += beats == 2;
+    flow->two_level += beats == 2 && get_field(record[1], 3, 2) == 2;
+    flow->crossed += get_field(record[0], 12, 1);
+    for (word = 0; word < 8; word++)
+      flow->digest = (flow->digest ^ beat[word]) * 1099511628211ull;
+
+    book = (int)get_field(beat, 8, 4);
+    for (side = 0; side < 2; side++) {
+      long long anchor;
+      int       price;
+      unsigned  qty;
+      unsigned  count;
+      long long key;
+      int       levels = sdw_model_level_count(book, side);
+
+      if (levels > flow->max_levels)
+        flow->max_levels = levels;
+      if (!levels || !sdw_model_anchor(book, side, &anchor))
+        continue;
+      sdw_model_level(book, side, 0, &price, &qty, &count);
+      key = side ? price : -(long long)price;
+      flow->guard_faults += key < anchor + 256 || key > anchor + 511;
+    }
+    if (sdw_model_live_orders() > flow->max_live)
+      flow->max_live = sdw_model_live_orders();
+  }
+}
+
+static void test_generator(void)
+{
+  static const unsigned seeds[3] = {1, 0x2A5u, 0xC0FFEEu};
+  flow_t                flow;
+  flow_t                again;
+  char                  text[200];
+  int                   index;
+  clock_t               start;
+  double                seconds;
+
+  for (index = 0; index < 3; index++) {
+    run_flow(seeds[index], GEN_MIXED, 200000, &flow);
+    snprintf(text, sizeof(text), "seed %u: errors 0x%x, guard faults %ld, audit", seeds[index],
+             sdw_model_err_status(), flow.guard_faults);
+    check(sdw_model_err_status() == 0 && sdw_model_counter(0x00C) == 0, "mixed clean", text);
+    check(flow.guard_faults == 0, "mixed touch in guard band", text);
+    check(sdw_model_audit() == 0, "mixed audit", text);
+    check(flow.type_count[ADD] && flow.type_count[MODIFY] && flow.type_count[DELETE] && flow.type_count[EXECUTE],
+          "mixed event mix", "every event type should appear");
+    check(flow.two_level > 0, "mixed two-level deltas", "some modifies should list two levels");
+    printf("mixed seed %u: %ld events, %ld two-beat, %ld two-level, max levels %d, max live %d\n", seeds[index],
+           flow.events, flow.two_beat, flow.two_level, flow.max_levels, flow.max_live);
+  }
+
+  run_flow(7, GEN_MIXED, 50000, &flow);
+  run_flow(7, GEN_MIXED, 50000, &again);
+  check(flow.digest == again.digest, "repeatable", "one seed should give one flow");
+
+  run_flow(0x13, GEN_DRAIN, 10000, &flow);
+  snprintf(text, sizeof(text), "errors 0x%x, max levels %d", sdw_model_err_status(), flow.max_levels);
+  check(sdw_model_err_status() == 0 && flow.max_levels == 500, "drain", text);
+  check(sdw_model_audit() == 0, "drain audit", "model audit reported faults");
+  printf("drain: %ld events, %ld two-beat, max levels %d\n", flow.events, flow.two_beat, flow.max_levels);
+
+  run_flow(0x05, GEN_MODIFY_STREAM, 20000, &flow);
+  snprintf(text, sizeof(text), "errors 0x%x, modifies %ld, two-level %ld", sdw_model_err_status(),
+           flow.type_count[MODIFY], flow.two_level);
+  check(sdw_model_err_status() == 0 && flow.two_level == flow.type_count[MODIFY] && flow.type_count[MODIFY] > 15000,
+        "modify stream", text);
+  check(sdw_model_audit() == 0, "modify stream audit", "model audit reported faults");
+  printf("modify stream: %ld events, %ld modifies, %ld two-level\n", flow.events, flow.type_count[MODIFY],
+         flow.two_level);
+
+  run_flow(0x24, GEN_CROSSED, 50000, &flow);
+  snprintf(text, sizeof(text), "errors 0x%x, crossed %ld", sdw_model_err_status(), flow.crossed);
+  check(sdw_model_err_status() == 0 && flow.crossed > 100, "crossed", text);
+  check(sdw_model_audit() == 0, "crossed audit", "model audit reported faults");
+  printf("crossed: %ld events, %ld crossed records\n", flow.events, flow.crossed);
+
+  run_flow(3, GEN_FILL, 40000, &flow);
+  snprintf(text, sizeof(text), "errors 0x%x, max live %d, stash 0x%08x", sdw_model_err_status(), flow.max_live,
+           sdw_model_counter(0x02C));
+  check((sdw_model_err_status() & ~0x80u) == 0 && flow.max_live == 32768, "fill", text);
+  check(sdw_model_audit() == 0, "fill audit", "model audit reported faults");
+  printf("fill: %s\n", text);
+
+  run_flow(11, GEN_ERRORS, 300000, &flow);
+  snprintf(text, sizeof(text), "error status 0x%x", sdw_model_err_status());
+  check(sdw_model_err_status() == 0x6FE, "errors cover every built row", text);
+  check(sdw_model_audit() == 0, "errors audit", "model audit reported faults");
+  printf("errors: %ld events, %s, clears %u\n", flow.events, text, sdw_model_counter(0x058));
+  for (index = 1; index <= 10; index++)
+    printf("  CNT_ERR[%d] = %u\n", index, sdw_model_err_count(index));
+
+  start = clock();
+  run_flow(99, GEN_MIXED, 1000000, &flow);
+  seconds = (double)(clock() - start) / CLOCKS_PER_SEC;
+  check(sdw_model_err_status() == 0, "million events clean", "GEN_MIXED raised an error");
+  printf("mixed 1,000,000 events: %.2f s, %.0f events/s\n", seconds, flow.events / (seconds > 0 ? seconds : 1));
+}
+
+int main(void)
+{
+  test_levels();
+  test_sequence();
+  test_table_errors();
+  test_window();
+  test_stash();
+  test_counters();
+  test_generator();
+  printf("model: %d passed, %d failed\n", passed, failed);
+  return failed != 0;
+}
