@@ -103,10 +103,12 @@ Flow Control
 
 The block starts at most one event every 2 cycles, on cycles of even phase of
 an internal free-running phase bit. A beat accepted in cycle *a* starts in
-cycle *a* + 1 or *a* + 2. ``s_axis_tready`` is driven from a flop. It stays
-high while beats arrive no faster than one every 2 cycles and the output is
-not backpressured. A faster burst drops ``s_axis_tready`` until the waiting
-beat has started. ``s_axis_tready`` is low while ``rst_n`` is low and during
+cycle *a* + 1 or *a* + 2. ``s_axis_tready`` is driven from a flop and is low
+only in a cycle in which a new beat could not start within two cycles. This
+includes the cycle after a beat accepted in an even cycle, so a source that
+sends at most one beat every 2 cycles is never held off, whatever its phase.
+A faster burst sees ``s_axis_tready`` low until the waiting beat has
+started. ``s_axis_tready`` is low while ``rst_n`` is low and during
 post-reset initialization (section 9).
 
 An event is started only when the output queue can take its whole record, so

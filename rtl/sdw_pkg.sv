@@ -411,11 +411,12 @@ package sdw_pkg;
     return side ? wide : (~wide + key_t'(1));
   endfunction
 
+  // The top key bit is implied by the side, so it is not needed here
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic price_t key_to_price(input logic side, input key_t key);
-    key_t wide;
-    wide = side ? key : (~key + key_t'(1));
-    return wide[PriceW-1:0];
+    return side ? key[PriceW-1:0] : (~key[PriceW-1:0] + price_t'(1));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic book_side_t book_side(input book_t book, input logic side);
     return {book, side};

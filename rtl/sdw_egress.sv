@@ -1,0 +1,263 @@
+// =============================================================================
+// sdw_egress.sv : event record build and output queue
+// =============================================================================
+
+module sdw_egress
+  import sdw_pkg::*;
+(
+  input  logic             clk,
+  input  logic             rst_n,
+
+  input  logic             sched_egress_valid_s6,
+  input  event_done_t      sched_egress_done_s6,
+
+  input  logic             ingress_egress_start,
+  output logic             egress_ingress_room,
+
+  output logic             m_axis_tvalid,
+  input  logic             m_axis_tready,
+  output logic [BeatW-1:0] m_axis_tdata,
+  output logic             m_axis_tlast,
+
+  output record_report_t   egress_regs_report
+);
+
+  localparam int unsigned QueueBeats = 32;
+  localparam int unsigned NumBanks = 2;
+  localparam int unsigned BankDepth = QueueBeats / NumBanks;
+  localparam int unsigned BankLevelW = $clog2(BankDepth + 1);
+  localparam int unsigned CreditW = $clog2(QueueBeats + 1);
+  localparam int unsigned EntryW = BeatW + 1;
+  localparam int unsigned RecordBeats = 2;
+
+  typedef logic [CreditW-1:0] credit_t;
+  typedef logic [EntryW-1:0] entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Event and tops
+  // ---------------------------------------------------------------------------
+  // The record publishes only part of the event
+  /* verilator lint_off UNUSEDSIGNAL */
+  event_t    ev;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      event_side;
+  logic      is_clear;
+  side_top_t bid_top;
+  side_top_t ask_top;
+  side_top_t side_top;
+
+  assign ev         = sched_egress_done_s6.ev;
+  assign event_side = sched_egress_done_s6.side;
+  assign is_clear   = (ev.event_type == EvClear);
+
+  always_comb begin
+    bid_top = sched_egress_done_s6.bid_top;
+    ask_top = sched_egress_done_s6.ask_top;
+    if (is_clear) begin
+      bid_top.valid = 1'b0;
+      ask_top.valid = 1'b0;
+    end
+  end
+
+  assign side_top = event_side ? ask_top : bid_top;
+
+  // Crossed book
+  // The keys are added instead of comparing the two prices, which keeps one
+  // adder on the path. Bid key plus ask key is ask price minus bid price, and
+  // the book is crossed when that is 0 or below.
+  logic [KeyW:0] key_sum;
+  logic          crossed;
+
+  assign key_sum = {bid_top.level.key[KeyW-1], bid_top.level.key} +
+                   {ask_top.level.key[KeyW-1], ask_top.level.key};
+  assign crossed = bid_top.valid && ask_top.valid && (key_sum[KeyW] || (key_sum == '0));
+
+  // ---------------------------------------------------------------------------
+  // Top-of-book beat
+  // ---------------------------------------------------------------------------
+  top_record_t top_beat;
+
+  always_comb begin
+    top_beat            = '0;
+    top_beat.kind       = RecTop;
+    top_beat.event_type = ev.event_type;
+    top_beat.side       = event_side;
+    top_beat.book       = ev.book;
+    top_beat.stale      = ev.stale;
+    top_beat.crossed    = crossed;
+    top_beat.rejected   = ev.drop;
+    top_beat.bid_valid  = bid_top.valid;
+    top_beat.ask_valid  = ask_top.valid;
+    top_beat.seq_num    = ev.seq_num;
+    top_beat.timestamp  = ev.timestamp;
+
+    if (side_top.valid) begin
+      top_beat.best_count = side_top.level.count;
+    end
+    if (bid_top.valid) begin
+      top_beat.bid_price = key_to_price(SideBid, bid_top.level.key);
+      top_beat.bid_qty   = bid_top.level.qty;
+    end
+    if (ask_top.valid) begin
+      top_beat.ask_price = key_to_price(SideAsk, ask_top.level.key);
+      top_beat.ask_qty   = ask_top.level.qty;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Level-delta beat
+  // ---------------------------------------------------------------------------
+  level_report_t change0;
+  level_report_t change1;
+  logic          applied;
+  logic          keep0;
+  logic          keep1;
+  logic          has_delta;
+  delta_record_t delta_beat;
+
+  assign change0 = sched_egress_done_s6.change0;
+  assign change1 = sched_egress_done_s6.change1;
+  assign applied = !ev.drop && !is_clear;
+
+  // The level at the event side's top is carried by beat 0
+  assign keep0 = applied && change0.valid &&
+                 !(side_top.valid && (change0.key == side_top.level.key));
+  assign keep1 = applied && change1.valid &&
+                 !(side_top.valid && (change1.key == side_top.level.key));
+  assign has_delta = keep0 || keep1;
+
+  function automatic delta_level_t delta_level(input logic side, input key_t key, input qty_t qty,
+                                               input count_t count);
+    delta_level_t level;
+    level       = '0;
+    level.price = key_to_price(side, key);
+    level.qty   = qty;
+    level.count = count;
+    return level;
+  endfunction
+
+  always_comb begin
+    delta_beat            = '0;
+    delta_beat.kind       = RecDelta;
+    delta_beat.num_levels = (keep0 && keep1) ? 2'd2 : 2'd1;
+    delta_beat.side       = event_side;
+    delta_beat.book       = ev.book;
+    delta_beat.seq_num    = ev.seq_num;
+    if (keep0) begin
+      delta_beat.level0 = delta_level(event_side, change0.key, change0.qty, change0.count);
+    end else begin
+      delta_beat.level0 = delta_level(event_side, change1.key, change1.qty, change1.count);
+    end
+    if (keep0 && keep1) begin
+      delta_beat.level1 = delta_level(event_side, change1.key, change1.qty, change1.count);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output queue
+  // ---------------------------------------------------------------------------
+  // Beats alternate between two banks in stream order, so both beats of a
+  // record are queued in the cycle they are built. The banks are show-ahead
+  // flops, so a record queued at the end of S+6 drives m_axis in S+7.
+  logic                                  write_bank_q;
+  logic                                  read_bank_q;
+  logic                                  beat_out;
+  entry_t                                top_entry;
+  entry_t                                delta_entry;
+  logic   [NumBanks-1:0]                 bank_push;
+  logic   [NumBanks-1:0]                 bank_pop;
+  logic   [NumBanks-1:0]                 bank_empty;
+  entry_t [NumBanks-1:0]                 bank_push_data;
+  entry_t [NumBanks-1:0]                 bank_pop_data;
+
+  // Full flags and levels are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [NumBanks-1:0]                 bank_full;
+  logic   [NumBanks-1:0][BankLevelW-1:0] bank_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign top_entry   = {!has_delta, top_beat};
+  assign delta_entry = {1'b1, delta_beat};
+  assign beat_out    = m_axis_tvalid && m_axis_tready;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    assign bank_push[bank]      = sched_egress_valid_s6 && ((write_bank_q == bank[0]) || has_delta);
+    assign bank_push_data[bank] = (write_bank_q == bank[0]) ? top_entry : delta_entry;
+    assign bank_pop[bank]       = beat_out && (read_bank_q == bank[0]);
+
+    sdw_fifo #(
+      .WIDTH(EntryW),
+      .DEPTH(BankDepth)
+    ) u_bank (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (bank_push[bank]),
+      .push_data(bank_push_data[bank]),
+      .pop      (bank_pop[bank]),
+      .pop_data (bank_pop_data[bank]),
+      .empty    (bank_empty[bank]),
+      .full     (bank_full[bank]),
+      .level    (bank_level[bank])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_bank_q <= 1'b0;
+      read_bank_q  <= 1'b0;
+    end else begin
+      if (sched_egress_valid_s6 && !has_delta) begin
+        write_bank_q <= !write_bank_q;
+      end
+      if (beat_out) begin
+        read_bank_q <= !read_bank_q;
+      end
+    end
+  end
+
+  assign m_axis_tvalid = !bank_empty[read_bank_q];
+  assign m_axis_tlast  = bank_pop_data[read_bank_q][BeatW];
+  assign m_axis_tdata  = bank_pop_data[read_bank_q][BeatW-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  credit_t free_q;
+  credit_t free_next;
+  logic    room_q;
+  logic    one_beat_queued;
+
+  assign one_beat_queued = sched_egress_valid_s6 && !has_delta;
+
+  always_comb begin
+    free_next = free_q;
+    if (ingress_egress_start) begin
+      free_next = free_next - credit_t'(RecordBeats);
+    end
+    free_next = free_next + credit_t'(one_beat_queued) + credit_t'(beat_out);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_q <= credit_t'(QueueBeats);
+      room_q <= 1'b0;
+    end else begin
+      free_q <= free_next;
+      room_q <= (free_next >= credit_t'(RecordBeats));
+    end
+  end
+
+  assign egress_ingress_room = room_q;
+
+  // ---------------------------------------------------------------------------
+  // Register report
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    egress_regs_report            = '0;
+    egress_regs_report.valid      = sched_egress_valid_s6;
+    egress_regs_report.event_type = ev.event_type;
+    egress_regs_report.applied    = !ev.drop;
+    egress_regs_report.error      = ev.error;
+  end
+
+endmodule
