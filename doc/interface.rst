@@ -84,16 +84,16 @@ Bits         Field      Description
 
 The type encoding is given in the table below.
 
-=====  ========  ==================================================
-Code   Type      Fields used
-=====  ========  ==================================================
-1      add       book, side, order_id, price, quantity, sequence
-2      modify    book, order_id, price, quantity, sequence
-3      delete    book, order_id, sequence
-4      execute   book, order_id, quantity, sequence
-5      clear     book
-0,6,7  undefined book, sequence
-=====  ========  ==================================================
+=====  =========  =================================================
+Code   Type       Fields used
+=====  =========  =================================================
+1      add        book, side, order_id, price, quantity, sequence
+2      modify     book, order_id, price, quantity, sequence
+3      delete     book, order_id, sequence
+4      execute    book, order_id, quantity, sequence
+5      clear      book
+0,6,7  undefined  book, sequence
+=====  =========  =================================================
 
 A modify gives the order's new price and new quantity and keeps its side.
 Delete and execute take side and price from the order table.
@@ -122,7 +122,7 @@ Every accepted beat yields exactly one event record. An event record is one
 beat (top of book) or two beats (top of book, then level delta). Records of one
 book leave in the order their beats were accepted. Records of different books
 may leave in any order relative to each other, so a consumer must order by
-book. The snapshot records of section 5.4 share the stream.
+book. The snapshot records of section 4.3 share the stream.
 
 Top-of-Book Beat
 ----------------
@@ -135,7 +135,7 @@ Bits      Field         Description
 ========  ============  =========================================================
 2:0       kind          1 (top of book)
 5:3       event_type    Type field of the event beat
-6         side          Event side (section 4.4)
+6         side          Event side (section 5.4)
 10:7      book          Book number
 11        stale         Book is stale after this event
 12        crossed       Both sides valid and bid_price >= ask_price
@@ -180,7 +180,7 @@ Bits      Field         Description
 ========  ============  =========================================================
 
 An event changes one level, or two for a modify that changes the price. The
-delta lists the changed levels in the order of section 4.3 (the old price of a
+delta lists the changed levels in the order of section 5.3 (the old price of a
 modify first) and leaves out the level whose price equals the event side's best
 price after the event, because beat 0 carries it in full. An add, an execute or
 a delete at the touch that leaves the level in place therefore yields one beat.
@@ -214,7 +214,7 @@ Kind        Bits      Field        Description
             127:112   ask_levels   Number of ask level records sent
 ==========  ========  ===========  =============================================
 
-All other bits are 0. The snapshot walk is not built yet (section 10).
+All other bits are 0. The snapshot walk is not built yet (section 12).
 
 Event Processing
 ================
@@ -225,7 +225,7 @@ Checks
 Each event goes through the checks below, in order. The first that applies
 decides the event.
 
-1. A clear is always applied (section 4.5).
+1. A clear is always applied (section 5.5).
 2. An event of a stale book is dropped: ``rejected`` and ``stale`` are set.
 3. The sequence is checked. The first event of a book after reset or after a
    clear arms the book with its own sequence. Afterwards each event must carry
@@ -234,7 +234,7 @@ decides the event.
    non-clear event that passes this check advances the expected sequence,
    including one dropped by a later check.
 4. An undefined type is dropped and counted as ERR_TYPE. The book stays valid.
-5. The order-table checks of section 4.2 and the window check of section 4.6.
+5. The order-table checks of section 5.2 and the window check of section 5.6.
 
 Order Table
 -----------
@@ -251,7 +251,7 @@ This event is applied, so ``rejected`` is 0.
 
 The order-table checks apply in this order: unknown order ID or duplicate add,
 then zero quantity, then a full stash. An add or modify that passes them and
-is then dropped by the window check (section 4.6) still leaves its entry in the
+is then dropped by the window check (section 5.6) still leaves its entry in the
 table. Its book is stale by then, so the entry shows only in the table's
 occupancy until the book is cleared.
 
@@ -267,7 +267,7 @@ positions)::
    h1      = fold(m) ^ {b[0], b[1], b[2], b[3], 9'b0} ^ 13'h1A5B
 
 A way or stash entry is live when it is valid and its epoch equals its book's
-current epoch (section 4.5). An add is placed in the candidate set with fewer
+current epoch (section 5.5). An add is placed in the candidate set with fewer
 live ways, in half 0 on a tie, in its lowest-numbered free way. When both
 candidate sets are full it goes to the lowest-numbered free stash entry. When
 the stash is also full the add is dropped, the book becomes stale and the
@@ -321,15 +321,54 @@ Window
 Inside the block a price is turned into a 33-bit signed key in which a smaller
 key is a better price: an ask's key is its price and a bid's key is minus its
 price. Each book side has a window of 4,096 keys starting at its anchor *A*, a
-multiple of 64. A side with no level has no anchor. The first level created on
-a side with no anchor sets *A* = floor64(*k*) - 320, where *k* is that level's
-key and floor64 rounds down to a multiple of 64. A side that becomes empty after
-an event loses its anchor.
+multiple of 64. Levels inside the window are held in SRAM. A side with no
+level has no anchor. The first level created on a side with no anchor sets
+*A* = floor64(*k*) - 320, where *k* is that level's key and floor64 rounds
+down to a multiple of 64. A side that becomes empty after an event loses its
+anchor.
 
 Every key an event would change is checked against its side's anchor as it
 stands before the event. Until anchor sliding is built, a key outside
 [*A*, *A* + 4,095] drops the whole event with ERR_WINDOW and makes the book
-stale. The guard band (keys *A* + 256 to *A* + 511) has no effect yet.
+stale. The guard band (keys *A* + 256 to *A* + 511) then has no effect.
+
+Anchor Sliding
+--------------
+
+This section applies once anchor sliding is built (section 12). The touch
+*T* of a side is its best key. After every applied event, a side whose touch
+lies outside the guard band [*A* + 256, *A* + 511] slides its anchor to
+*A'* = floor64(*T*) - 320. Levels that leave the window are moved to the
+overflow store and overflow levels that enter it are moved into SRAM. A slide
+can move the anchor by any multiple of 64, including more than a whole window.
+A side whose window holds no level while the overflow store still holds some
+slides to its first overflow level.
+
+Because the touch is the side's best level, every key better than the window
+is empty, and the overflow store holds only levels deeper than the window of
+their side. An event may change a key deeper than the window: it updates or
+creates that level in the overflow store. ERR_WINDOW is then never raised.
+
+Slides change no record. Where a level is held is visible only through
+OVF_LEVEL, CNT_SLIDE, ERR_OVF_FULL and latency. An event that slides an anchor
+has no latency bound. Other events, including later events of a sliding book,
+keep the bound of section 11.1 unless the sliding side's ladder has run empty
+while the side still has levels, in which case the record waits for the next
+refill.
+
+Overflow Store
+--------------
+
+The overflow store holds 256 levels shared by all book sides. Its occupancy is
+the number of levels, over all books, whose key lies deeper than their side's
+window after each event. An event that needs a new overflow entry when all 256
+are in use, whether for a level it creates or for a level its slide moves out
+of the window, sets the sticky ERR_OVF_FULL and makes its book stale. The
+level that found no entry is lost, and the stale book keeps its other entries
+until it is cleared. A clear removes every overflow entry of its book. Another
+book is never changed. When slides of several books run at once near a full
+store, which book receives the last entries depends on timing, so a test that
+fills the store drives one book at a time.
 
 Stale Books
 -----------
@@ -337,6 +376,49 @@ Stale Books
 A stale book changes nothing until a clear. Errors found in any unit apply to
 the event that raised them and to every later event of the book, in the order
 of acceptance.
+
+Epoch Reuse
+-----------
+
+The epoch is 4 bits, so a book's 17th clear would reuse the epoch of its first.
+A background scrubber reads every set of the order table and rewrites it with
+the ways of old epochs invalidated, using table slots that events leave free.
+For each book the scrubber records the book's epoch when each pass starts.
+Once a pass completes, no way of the book can hold an epoch older than the one
+recorded at that pass's start, *o*. A clear that would move the book's epoch
+to *o* must wait: ``s_axis_tready`` stays low and STATUS.CLEAR_WAIT is high
+until a later pass completes, during which the scrubber takes every free slot.
+Every other event is unaffected. Until the scrubber is built a book supports 15
+clears after reset (section 12).
+
+Snapshot Walk
+=============
+
+Software starts a snapshot of one book by writing SNAP_CTRL with the book and
+the start bit. The block then sends SNAP_BEGIN, one SNAP_LEVEL per level of
+the bid side from the touch outward, the same for the ask side, and SNAP_END.
+The walk runs at a lower priority than live events. Its steps go through the
+same pipeline, and its records enter the same output stream, so records of the
+walked book keep their stream order with the book's event records.
+
+Each SNAP_LEVEL gives the level's quantity and count as they stand at that
+point of the stream, after every event of the book whose record precedes it.
+Within a side the walk sends levels in strictly increasing distance from the
+touch. A level that exists from SNAP_BEGIN to SNAP_END without change is sent
+exactly once. A level created, changed or removed during the walk may or may
+not be sent, and a consumer that applies every record of the book in stream
+order (level records and event records alike, each setting the named level to
+the given value) holds the exact book after SNAP_END. The index field counts
+the SNAP_LEVEL records already sent for that side in this walk. The sequence
+field of SNAP_BEGIN and SNAP_END is the sequence of the book's last event
+record before it in the stream, or 0 if there is none since reset.
+
+Only one walk runs at a time. A start written while a walk runs sets the
+sticky ERR_SNAP_BUSY and is otherwise ignored. A clear of the walked book ends
+the walk: the next record of the walk is SNAP_END. The walk sends nothing for
+levels that do not exist, so a walk of an empty book is SNAP_BEGIN and
+SNAP_END. SNAP_STATUS.BUSY is high from the start write until SNAP_END is
+queued.
 
 Errors
 ======
@@ -362,7 +444,7 @@ Bit   Name             Case                                  Action
 
 An event of a stale book that is dropped for that reason raises no error.
 An event raises at most one error, the first that applies in the order of
-section 4.1.
+section 5.1.
 
 Registers
 =========
@@ -375,37 +457,37 @@ without error. Byte strobes are honoured for RW registers. The register map is
 given in the table below. Registers marked *planned* read 0 and ignore writes
 until their feature is built.
 
-=======  ===============  ====  ==============================================
-Offset   Name             Type  Description
-=======  ===============  ====  ==============================================
-0x000    ID               RO    0x5344_5742
-0x004    VERSION          RO    0x0001_0000
-0x008    STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE (planned),
-                                [2] CLEAR_WAIT (planned)
-0x00C    STALE            RO    [15:0] stale flag per book
-0x010    ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 6
-0x014    IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
-0x018    IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
-0x01C    COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every counter
-0x020    SNAP_CTRL        RW    [3:0] book, [8] start (planned)
-0x024    SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
-0x028    OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
-0x02C    STASH_LEVEL      RO    [4:0] live entries, [20:16] high water
-0x030    SCRUB_STATUS     RO    [15:0] completed passes (planned)
-0x034    EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
-0x038    EPOCH_HI         RO    Epochs of books 8 to 15, 4 bits each
-0x040    CNT_EVENTS       RO    Accepted input beats
-0x044    CNT_RECORDS      RO    Event records sent
-0x048    CNT_ADD          RO    Applied adds
-0x04C    CNT_MODIFY       RO    Applied modifies
-0x050    CNT_DELETE       RO    Applied deletes
-0x054    CNT_EXECUTE      RO    Applied executes
-0x058    CNT_CLEAR        RO    Clears
-0x05C    CNT_REFILL       RO    Refill searches issued
-0x060+4n CNT_ERR[n]       RO    Error counter for bit *n*, *n* = 1 to 11
-0x090    CNT_SLIDE        RO    Anchor slides (planned)
-0x094    CNT_SNAPSHOT     RO    Completed snapshots (planned)
-=======  ===============  ====  ==============================================
+========  ===============  ====  ==============================================
+Offset    Name             Type  Description
+========  ===============  ====  ==============================================
+0x000     ID               RO    0x5344_5742
+0x004     VERSION          RO    0x0001_0000
+0x008     STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE (planned),
+                                 [2] CLEAR_WAIT (planned)
+0x00C     STALE            RO    [15:0] stale flag per book
+0x010     ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 7
+0x014     IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
+0x018     IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
+0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every counter
+0x020     SNAP_CTRL        RW    [3:0] book, [8] start (planned)
+0x024     SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
+0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
+0x02C     STASH_LEVEL      RO    [4:0] live entries, [20:16] high water
+0x030     SCRUB_STATUS     RO    [15:0] completed passes (planned)
+0x034     EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
+0x038     EPOCH_HI         RO    Epochs of books 8 to 15, 4 bits each
+0x040     CNT_EVENTS       RO    Accepted input beats
+0x044     CNT_RECORDS      RO    Event records queued for output
+0x048     CNT_ADD          RO    Applied adds
+0x04C     CNT_MODIFY       RO    Applied modifies
+0x050     CNT_DELETE       RO    Applied deletes
+0x054     CNT_EXECUTE      RO    Applied executes
+0x058     CNT_CLEAR        RO    Clears
+0x05C     CNT_REFILL       RO    Refill searches issued
+0x060+4n  CNT_ERR[n]       RO    Error counter for bit *n*, *n* = 1 to 11
+0x090     CNT_SLIDE        RO    Anchor slides (planned)
+0x094     CNT_SNAPSHOT     RO    Completed snapshots (planned)
+========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value
 seen since reset. An entry of the stash stops being live when its order leaves
@@ -515,11 +597,11 @@ search. Level 32 is refilled at once from the reserve, and the reserve within
 Not Yet Built
 =============
 
-The features below are specified in outline and not built. Their registers
-read as section 7 says.
+The features below are specified and not built. Their registers read as
+section 8 says.
 
-* Anchor sliding and the overflow store. Until they are built a key outside
-  the window is an ERR_WINDOW error.
-* The epoch scrubber. Until it is built a book's epoch must not be reused, so
-  a book supports 15 clears after reset.
-* The snapshot walk.
+* Anchor sliding and the overflow store (sections 5.7 and 5.8). Until they
+  are built a key outside the window is an ERR_WINDOW error.
+* The epoch scrubber (section 5.10). Until it is built a book's epoch must not
+  be reused, so a book supports 15 clears after reset.
+* The snapshot walk (section 6).
