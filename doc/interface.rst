@@ -388,8 +388,8 @@ Once a pass completes, no way of the book can hold an epoch older than the one
 recorded at that pass's start, *o*. A clear that would move the book's epoch
 to *o* must wait: ``s_axis_tready`` stays low and STATUS.CLEAR_WAIT is high
 until a later pass completes, during which the scrubber takes every free slot.
-Beats behind the waiting clear wait with it. A clear waits only after its book
-has been cleared 15 times within one scrubber pass. Until the scrubber is built a book supports 15
+Beats behind the waiting clear wait with it. A clear waits only when its book
+has been cleared 15 times since the start of the last completed pass. Until the scrubber is built a book supports 15
 clears after reset (section 12).
 
 Snapshot Walk
