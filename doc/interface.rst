@@ -454,7 +454,8 @@ The APB port is APB4 with 32-bit data. Every register is 32 bits at a
 word-aligned byte address. ``pready`` is high in the access phase, so every
 access takes two cycles. An access to an unmapped address returns
 ``pslverr`` high and reads 0. Writes to read-only registers are ignored
-without error. Byte strobes are honoured for RW registers. The register map is
+without error. Byte strobes apply to every write, including W1C and
+COUNTER_CLEAR. An address that is not word-aligned is unmapped. The register map is
 given in the table below. Registers marked *planned* read 0 and ignore writes
 until their feature is built.
 
@@ -491,7 +492,7 @@ Offset    Name             Type  Description
 ========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value
-seen since reset. An entry of the stash stops being live when its order leaves
+seen since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops being live when its order leaves
 or its book is cleared. An ERR_STATUS bit and its counter are updated
 when the record of the event that raised the error is queued. ``irq`` is high while IRQ_STATUS is not
 0. When a W1C write and a new error of the same bit meet in one cycle, the bit

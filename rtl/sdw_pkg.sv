@@ -4,6 +4,10 @@
 
 package sdw_pkg;
 
+  // Shared sizes and widths are declared for every unit, so a build of one
+  // unit leaves some unused
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
@@ -436,5 +440,7 @@ package sdw_pkg;
     mixed = id ^ {id[40:0], 23'd0} ^ {17'd0, id[63:17]};
     return fold_id(mixed) ^ {book[0], book[1], book[2], book[3], 9'd0} ^ 13'h1a5b;
   endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

@@ -1,0 +1,67 @@
+# =============================================================================
+# Makefile : lint, test and elaboration of Sandalwood-OBB
+# =============================================================================
+
+SHELL       := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+TOP     := sdw_top
+RTL_F   := rtl/sdw.f
+SVA_F   := rtl/sdw_sva.f
+BUILD   := build
+JOBS    ?= $(shell nproc)
+
+export JOBS
+export TMPDIR ?= /tmp
+
+.PHONY: all lint lint-lists lint-verilator lint-slang test elab clean
+
+all: lint test elab
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-lists lint-verilator lint-slang
+
+# Every RTL and checker file must be in its list, or it escapes every flow.
+lint-lists:
+	@echo "lint: file lists against rtl/*.sv and rtl/sva/*.sv"
+	@missing=0; \
+	for file in rtl/*.sv; do \
+	  grep -qx "$$file" $(RTL_F) || { echo "lint: $$file is not in $(RTL_F)"; missing=1; }; \
+	done; \
+	for file in rtl/sva/*.sv; do \
+	  grep -qx "$$file" $(SVA_F) || { echo "lint: $$file is not in $(SVA_F)"; missing=1; }; \
+	done; \
+	exit $$missing
+
+lint-verilator:
+	@echo "lint: verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)"
+	@verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F)
+
+lint-slang:
+	@echo "lint: slang -Werror --top $(TOP) -f $(RTL_F) -f $(SVA_F)"
+	@slang -q -Werror --top $(TOP) -f $(RTL_F) -f $(SVA_F)
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test:
+	@echo "test: scripts/run_tests.sh"
+	@scripts/run_tests.sh
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys -s scripts/elab.ys (log in $(BUILD)/elab/yosys.log)"
+	@yosys -q -l $(BUILD)/elab/yosys.log -s scripts/elab.ys > /dev/null || { \
+	  grep -E "ERROR|Warning" $(BUILD)/elab/yosys.log | head -n 40; \
+	  echo "elab: failed"; exit 1; }
+	@if grep -E "^  connect .* [0-9]+'[01xz]*x[01xz]*$$" $(BUILD)/elab/sdw_top.il; then \
+	  echo "elab: failed, the nets above have no driver"; exit 1; fi
+	@echo "elab: passed"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,310 @@
+// =============================================================================
+// sdw_regs.sv : APB registers, counters and interrupt
+// =============================================================================
+
+module sdw_regs
+  import sdw_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                psel,
+    input  logic                penable,
+    input  logic                pwrite,
+    input  logic [ApbAddrW-1:0] paddr,
+    input  logic [ApbDataW-1:0] pwdata,
+    input  logic [         3:0] pstrb,
+    // verilator lint_off UNUSEDSIGNAL
+    // Protection attributes are accepted and ignored, every access is served.
+    input  logic [         2:0] pprot,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic                pready,
+    output logic [ApbDataW-1:0] prdata,
+    output logic                pslverr,
+    output logic                irq,
+
+    input logic                          ordtab_ingress_init_done,
+    input logic           [NumBooks-1:0] ingress_regs_stale,
+    input epoch_t         [NumBooks-1:0] ingress_epochs,
+    input logic                          ingress_regs_accept,
+    input record_report_t                egress_regs_report,
+    input logic                          sched_regs_refill,
+    input logic           [ StashIdxW:0] ordtab_regs_stash_count
+);
+
+  // ---------------------------------------------------------------------------
+  // Register map
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam logic [ApbAddrW-1:0] AddrId           = 12'h000;
+  localparam logic [ApbAddrW-1:0] AddrVersion      = 12'h004;
+  localparam logic [ApbAddrW-1:0] AddrStatus       = 12'h008;
+  localparam logic [ApbAddrW-1:0] AddrStale        = 12'h00C;
+  localparam logic [ApbAddrW-1:0] AddrErrStatus    = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrIrqEnable    = 12'h014;
+  localparam logic [ApbAddrW-1:0] AddrIrqStatus    = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrCounterClear = 12'h01C;
+  localparam logic [ApbAddrW-1:0] AddrSnapCtrl     = 12'h020;
+  localparam logic [ApbAddrW-1:0] AddrSnapStatus   = 12'h024;
+  localparam logic [ApbAddrW-1:0] AddrOvfLevel     = 12'h028;
+  localparam logic [ApbAddrW-1:0] AddrStashLevel   = 12'h02C;
+  localparam logic [ApbAddrW-1:0] AddrScrubStatus  = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrEpochLo      = 12'h034;
+  localparam logic [ApbAddrW-1:0] AddrEpochHi      = 12'h038;
+  localparam logic [ApbAddrW-1:0] AddrCntEvents    = 12'h040;
+  localparam logic [ApbAddrW-1:0] AddrCntErrBase   = 12'h060;
+  localparam logic [ApbAddrW-1:0] AddrCntSlide     = 12'h090;
+  localparam logic [ApbAddrW-1:0] AddrCntSnapshot  = 12'h094;
+
+  localparam logic [ApbDataW-1:0] IdValue          = 32'h5344_5742;
+  localparam logic [ApbDataW-1:0] VersionValue     = 32'h0001_0000;
+
+  localparam int unsigned IrqStaleBit      = 16;
+  localparam int unsigned StashHighLsb     = 16;
+  localparam int unsigned NumBooksLo       = NumBooks / 2;
+  localparam int unsigned StashCountW      = StashIdxW + 1;
+
+  // Event counters, in address order from CNT_EVENTS
+  localparam int unsigned CntEvents        = 0;
+  localparam int unsigned CntRecords       = 1;
+  localparam int unsigned CntAdd           = 2;
+  localparam int unsigned CntModify        = 3;
+  localparam int unsigned CntDelete        = 4;
+  localparam int unsigned CntExecute       = 5;
+  localparam int unsigned CntClear         = 6;
+  localparam int unsigned CntRefill        = 7;
+  localparam int unsigned NumEventCounters = 8;
+
+  localparam int unsigned FirstError       = 1;
+  localparam int unsigned LastError        = NumErrors - 1;
+  // verilog_format: on
+
+  // ---------------------------------------------------------------------------
+  // APB handshake
+  // ---------------------------------------------------------------------------
+  logic                apb_capture;
+  logic                apb_write_commit;
+  logic [ApbAddrW-1:0] apb_addr_q;
+  logic                apb_write_q;
+  logic [ApbDataW-1:0] apb_byte_mask;
+  // verilator lint_off UNUSEDSIGNAL
+  // No W1C or WO field sits above bit 11.
+  logic [ApbDataW-1:0] apb_write_bits;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                apb_addr_hit;
+  logic [ApbDataW-1:0] apb_read_data;
+
+  // A transfer is captured in its first cycle that is not yet ready. A
+  // transfer caught in its access phase by the end of reset therefore
+  // completes with one wait state instead of hanging.
+  assign apb_capture      = psel && !pready;
+  assign apb_write_commit = psel && penable && pready && apb_write_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pready <= 1'b0;
+    end else begin
+      pready <= apb_capture;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_addr_q  <= '0;
+      apb_write_q <= 1'b0;
+    end else if (apb_capture) begin
+      apb_addr_q  <= paddr;
+      apb_write_q <= pwrite;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < ApbDataW / 8; lane++) begin
+      apb_byte_mask[lane*8+:8] = {8{pstrb[lane]}};
+    end
+  end
+
+  assign apb_write_bits = pwdata & apb_byte_mask;
+
+  // Read data is taken from the registers in the access cycle, so a read
+  // that meets an update returns the value before it. The address comes
+  // from a flop to keep ports out of the output path.
+  assign pslverr = pready && !apb_addr_hit;
+  assign prdata = (pready && !apb_write_q) ? apb_read_data : '0;
+
+  // ---------------------------------------------------------------------------
+  // Write strobes
+  // ---------------------------------------------------------------------------
+  logic err_status_write;
+  logic irq_enable_write;
+  logic counter_clear;
+
+  assign err_status_write = apb_write_commit && (apb_addr_q == AddrErrStatus);
+  assign irq_enable_write = apb_write_commit && (apb_addr_q == AddrIrqEnable);
+  assign counter_clear = apb_write_commit && (apb_addr_q == AddrCounterClear) && apb_write_bits[0];
+
+  // ---------------------------------------------------------------------------
+  // Record report decode
+  // ---------------------------------------------------------------------------
+  logic                               report_valid;
+  logic                               report_applied;
+  event_type_e                        report_type;
+  logic        [NumEventCounters-1:0] event_count_inc;
+  logic        [LastError:FirstError] error_raise;
+
+  assign report_valid   = egress_regs_report.valid;
+  assign report_applied = egress_regs_report.valid && egress_regs_report.applied;
+  assign report_type    = egress_regs_report.event_type;
+
+  always_comb begin
+    event_count_inc             = '0;
+    event_count_inc[CntEvents]  = ingress_regs_accept;
+    event_count_inc[CntRecords] = report_valid;
+    event_count_inc[CntAdd]     = report_applied && (report_type == EvAdd);
+    event_count_inc[CntModify]  = report_applied && (report_type == EvModify);
+    event_count_inc[CntDelete]  = report_applied && (report_type == EvDelete);
+    event_count_inc[CntExecute] = report_applied && (report_type == EvExecute);
+    event_count_inc[CntClear]   = report_valid && (report_type == EvClear);
+    event_count_inc[CntRefill]  = sched_regs_refill;
+  end
+
+  always_comb begin
+    for (int n = FirstError; n <= LastError; n++) begin
+      error_raise[n] = report_valid && (egress_regs_report.error == error_e'(n));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Counters
+  // ---------------------------------------------------------------------------
+  logic [ApbDataW-1:0] event_count_q[NumEventCounters];
+  logic [ApbDataW-1:0] error_count_q[LastError:FirstError];
+
+  // A clear in the same cycle as an increment wins.
+  for (genvar i = 0; i < NumEventCounters; i++) begin : g_event_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        event_count_q[i] <= '0;
+      end else if (counter_clear || event_count_inc[i]) begin
+        event_count_q[i] <= counter_clear ? '0 : event_count_q[i] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar n = FirstError; n <= LastError; n++) begin : g_error_count
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        error_count_q[n] <= '0;
+      end else if (counter_clear || error_raise[n]) begin
+        error_count_q[n] <= counter_clear ? '0 : error_count_q[n] + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sticky errors and interrupt
+  // ---------------------------------------------------------------------------
+  logic [LastError:FirstError] err_status_q;
+  logic [LastError:FirstError] err_status_clear;
+  logic [LastError:FirstError] irq_enable_err_q;
+  logic                        irq_enable_stale_q;
+  logic [        ApbDataW-1:0] err_status_word;
+  logic [        ApbDataW-1:0] irq_enable_word;
+  logic [        ApbDataW-1:0] irq_status_word;
+  logic [        ApbDataW-1:0] irq_enable_next;
+
+  // A new error in the same cycle as its W1C keeps the bit set.
+  assign err_status_clear = err_status_write ? apb_write_bits[LastError:FirstError] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_status_q <= '0;
+    end else if (err_status_write || (|error_raise)) begin
+      err_status_q <= (err_status_q & ~err_status_clear) | error_raise;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_enable_err_q   <= '0;
+      irq_enable_stale_q <= 1'b0;
+    end else if (irq_enable_write) begin
+      irq_enable_err_q   <= irq_enable_next[LastError:FirstError];
+      irq_enable_stale_q <= irq_enable_next[IrqStaleBit];
+    end
+  end
+
+  always_comb begin
+    err_status_word                       = '0;
+    err_status_word[LastError:FirstError] = err_status_q;
+    irq_enable_word                       = '0;
+    irq_enable_word[LastError:FirstError] = irq_enable_err_q;
+    irq_enable_word[IrqStaleBit]          = irq_enable_stale_q;
+    irq_status_word                       = err_status_word & irq_enable_word;
+    irq_status_word[IrqStaleBit]          = irq_enable_stale_q && (|ingress_regs_stale);
+  end
+
+  assign irq_enable_next = (irq_enable_word & ~apb_byte_mask) | apb_write_bits;
+
+  // No output flop, so irq follows IRQ_STATUS in the same cycle.
+  assign irq = |irq_status_word;
+
+  // ---------------------------------------------------------------------------
+  // Stash level
+  // ---------------------------------------------------------------------------
+  logic [StashCountW-1:0] stash_high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_high_q <= '0;
+    end else if (ordtab_regs_stash_count > stash_high_q) begin
+      stash_high_q <= ordtab_regs_stash_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Read decode
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    apb_addr_hit  = 1'b1;
+    apb_read_data = '0;
+
+    case (apb_addr_q)
+      AddrId:        apb_read_data = IdValue;
+      AddrVersion:   apb_read_data = VersionValue;
+      AddrStatus:    apb_read_data[0] = ordtab_ingress_init_done;
+      AddrStale:     apb_read_data[NumBooks-1:0] = ingress_regs_stale;
+      AddrErrStatus: apb_read_data = err_status_word;
+      AddrIrqEnable: apb_read_data = irq_enable_word;
+      AddrIrqStatus: apb_read_data = irq_status_word;
+      AddrStashLevel: begin
+        apb_read_data[StashCountW-1:0]           = ordtab_regs_stash_count;
+        apb_read_data[StashHighLsb+:StashCountW] = stash_high_q;
+      end
+      AddrEpochLo:   apb_read_data = ingress_epochs[NumBooksLo-1:0];
+      AddrEpochHi:   apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];
+
+      // Write-only and planned registers read 0
+      AddrCounterClear, AddrSnapCtrl, AddrSnapStatus, AddrOvfLevel, AddrScrubStatus,
+      AddrCntSlide, AddrCntSnapshot:
+      apb_read_data = '0;
+
+      default: apb_addr_hit = 1'b0;
+    endcase
+
+    for (int i = 0; i < NumEventCounters; i++) begin
+      if (apb_addr_q == AddrCntEvents + ApbAddrW'(4 * i)) begin
+        apb_addr_hit  = 1'b1;
+        apb_read_data = event_count_q[i];
+      end
+    end
+
+    for (int n = FirstError; n <= LastError; n++) begin
+      if (apb_addr_q == AddrCntErrBase + ApbAddrW'(4 * n)) begin
+        apb_addr_hit  = 1'b1;
+        apb_read_data = error_count_q[n];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,170 @@
+// =============================================================================
+// sdw_regs_sva.sv : APB and register checks for sdw_regs
+// =============================================================================
+
+module sdw_regs_sva
+  import sdw_pkg::*;
+#(
+    parameter int unsigned NumEventCounters = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                psel,
+    input logic                penable,
+    input logic                pwrite,
+    input logic [ApbAddrW-1:0] paddr,
+    input logic [ApbDataW-1:0] pwdata,
+    input logic [         3:0] pstrb,
+    input logic                pready,
+    input logic [ApbDataW-1:0] prdata,
+    input logic                pslverr,
+    input logic                irq,
+
+    input record_report_t               egress_regs_report,
+    input logic           [StashIdxW:0] ordtab_regs_stash_count,
+
+    input logic                 counter_clear,
+    input logic                 err_status_write,
+    input logic [ ApbDataW-1:0] apb_write_bits,
+    input logic [NumErrors-1:1] err_status_q,
+    input logic [ ApbDataW-1:0] event_count_q   [NumEventCounters],
+    input logic [ ApbDataW-1:0] error_count_q   [   NumErrors-1:1],
+    input logic [  StashIdxW:0] stash_high_q
+);
+
+  // ---------------------------------------------------------------------------
+  // Reset
+  // ---------------------------------------------------------------------------
+  // Checked from the second edge in reset, because a simulation that starts
+  // with rst_n already low has no falling edge to clear the flops before the
+  // first one.
+  a_reset_outputs_low :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pready && !pslverr && !irq);
+
+  // ---------------------------------------------------------------------------
+  // APB master
+  // ---------------------------------------------------------------------------
+  a_apb_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> psel && penable);
+
+  a_apb_stable_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !pready |=> $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  // ---------------------------------------------------------------------------
+  // APB slave
+  // ---------------------------------------------------------------------------
+  a_apb_no_wait_state :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && !penable |=> pready);
+
+  a_apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) pready |-> psel && penable);
+
+  a_apb_error_with_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  a_apb_write_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pready && pwrite |-> prdata == '0);
+
+  a_apb_error_reads_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> prdata == '0);
+
+  // ---------------------------------------------------------------------------
+  // Neighbour inputs
+  // ---------------------------------------------------------------------------
+  a_report_error_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egress_regs_report.valid |-> int'(egress_regs_report.error) < NumErrors);
+
+  a_report_clear_applied :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    egress_regs_report.valid && egress_regs_report.event_type == EvClear
+    |-> egress_regs_report.applied);
+
+  a_stash_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(ordtab_regs_stash_count) <= StashEntries);
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  // History is kept in flops here because Verilator evaluates $past in a
+  // consequent at the start of the attempt.
+  logic               history_valid;
+  logic               counter_clear_prev;
+  logic [StashIdxW:0] stash_count_prev;
+  logic [StashIdxW:0] stash_high_prev;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      history_valid      <= 1'b0;
+      counter_clear_prev <= 1'b0;
+      stash_count_prev   <= '0;
+      stash_high_prev    <= '0;
+    end else begin
+      history_valid      <= 1'b1;
+      counter_clear_prev <= counter_clear;
+      stash_count_prev   <= ordtab_regs_stash_count;
+      stash_high_prev    <= stash_high_q;
+    end
+  end
+
+  for (genvar n = 1; n < NumErrors; n++) begin : g_error
+    logic [ApbDataW-1:0] count;
+    logic [ApbDataW-1:0] count_prev;
+
+    assign count = error_count_q[n];
+
+    always_ff @(posedge clk) begin
+      count_prev <= count;
+    end
+
+    a_sticky_until_w1c :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      err_status_q[n] && !(err_status_write && apb_write_bits[n]) |=> err_status_q[n]);
+
+    a_error_sets_bit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      egress_regs_report.valid && egress_regs_report.error == error_e'(n) |=> err_status_q[n]);
+
+    a_error_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      history_valid && !counter_clear_prev |-> count == count_prev || count == count_prev + 1);
+
+    a_error_count_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> count == '0);
+  end
+
+  for (genvar i = 0; i < NumEventCounters; i++) begin : g_event
+    logic [ApbDataW-1:0] count;
+    logic [ApbDataW-1:0] count_prev;
+
+    assign count = event_count_q[i];
+
+    always_ff @(posedge clk) begin
+      count_prev <= count;
+    end
+
+    a_event_count_step :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      history_valid && !counter_clear_prev |-> count == count_prev || count == count_prev + 1);
+
+    a_event_count_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> count == '0);
+  end
+
+  a_stash_high_water :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    history_valid |-> stash_high_q >= stash_count_prev && stash_high_q >= stash_high_prev);
+
+endmodule
+
+bind sdw_regs sdw_regs_sva u_sdw_regs_sva (.*);
