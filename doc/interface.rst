@@ -209,7 +209,8 @@ Kind        Bits      Field        Description
             111:96    index        Position from the touch, 0 first
 5 end       2:0       kind         5
             10:7      book
-            63:32     sequence     As in the begin record
+            63:32     sequence     Sequence of the book's last event record
+                                   before it in the stream
             111:96    bid_levels   Number of bid level records sent
             127:112   ask_levels   Number of ask level records sent
 ==========  ========  ===========  =============================================
@@ -365,7 +366,12 @@ window after each event. An event that needs a new overflow entry when all 256
 are in use, whether for a level it creates or for a level its slide moves out
 of the window, sets the sticky ERR_OVF_FULL and makes its book stale. The
 level that found no entry is lost, and the stale book keeps its other entries
-until it is cleared. A clear removes every overflow entry of its book. Another
+until it is cleared. A slide moves levels out deepest first, so the shallowest
+levels are the ones lost. A level the event itself creates and loses is
+listed in the event's delta with quantity and count 0, and the event counts as
+applied. Entries are counted against the anchor as it stands before the event,
+and a modify frees its old level's entry before its new level takes one.
+CNT_SLIDE counts anchor moves, not the setting or loss of an anchor. A clear removes every overflow entry of its book. Another
 book is never changed. When slides of several books run at once near a full
 store, which book receives the last entries depends on timing, so a test that
 fills the store drives one book at a time.
@@ -388,7 +394,8 @@ Once a pass completes, no way of the book can hold an epoch older than the one
 recorded at that pass's start, *o*. A clear that would move the book's epoch
 to *o* must wait: ``s_axis_tready`` stays low and STATUS.CLEAR_WAIT is high
 until a later pass completes, during which the scrubber takes every free slot.
-Beats behind the waiting clear wait with it. A clear waits only when its book
+Beats behind the waiting clear wait with it. A clear frees its book's stash
+entries at once, so only the sets need the scrubber. A clear waits only when its book
 has been cleared 15 times since the start of the last completed pass. Until the scrubber is built a book supports 15
 clears after reset (section 12).
 
@@ -404,8 +411,9 @@ walked book keep their stream order with the book's event records.
 
 Each SNAP_LEVEL gives the level's quantity and count as they stand at that
 point of the stream, after every event of the book whose record precedes it.
-Within a side the walk sends levels in strictly increasing distance from the
-touch. A level that exists from SNAP_BEGIN to SNAP_END without change is sent
+Within a side the walk sends levels in strictly increasing key order, from
+the best price outward. A level that exists from SNAP_BEGIN to SNAP_END
+without change is sent
 exactly once. A level created, changed or removed during the walk may or may
 not be sent, and a consumer that applies every record of the book in stream
 order (level records and event records alike, each setting the named level to

@@ -27,6 +27,7 @@
 #define ANCHOR_OFFSET  320
 #define GUARD_LOW      256
 #define GUARD_HIGH     511
+#define OVF_ENTRIES    256
 
 #define EV_NONE        0
 #define EV_ADD         1
@@ -40,6 +41,9 @@
 
 #define REC_TOP        1
 #define REC_DELTA      2
+#define REC_BEGIN      3
+#define REC_LEVEL      4
+#define REC_END        5
 
 #define REG_ID           0x000
 #define REG_VERSION      0x004
@@ -105,6 +109,7 @@ typedef struct {
   level_list_t levels[NUM_SIDES];
   int          anchored[NUM_SIDES];
   int64_t      anchor[NUM_SIDES];
+  int          ovf_levels[NUM_SIDES];
 } book_state_t;
 
 typedef struct {
@@ -120,7 +125,10 @@ typedef struct {
   uint32_t     cnt_delete;
   uint32_t     cnt_execute;
   uint32_t     cnt_clear;
+  uint32_t     cnt_slide;
   int          stash_high;
+  int          ovf_used;
+  int          ovf_high;
 } model_t;
 
 typedef struct {
@@ -142,6 +150,7 @@ typedef struct {
 } change_t;
 
 static model_t *model_main;
+static int      sliding_on;
 
 /* -----------------------------------------------------------------------------
  * Keys
@@ -441,6 +450,23 @@ static model_t *model_create(void)
   return model;
 }
 
+/* The ways of a cleared book are dropped here at once. The scrubber and the
+ * clear wait give the block the same result, so an epoch that wraps back to an
+ * old value never revives a way. */
+static void book_forget_ways(model_t *model, int book)
+{
+  way_t *way  = &model->ways[0][0][0];
+  way_t *last = way + NUM_HALVES * NUM_SETS * NUM_WAYS;
+  int    entry;
+
+  for (; way < last; way++)
+    if (way->valid && way->book == book)
+      way->valid = 0;
+  for (entry = 0; entry < STASH_SIZE; entry++)
+    if (model->stash[entry].valid && model->stash[entry].book == book)
+      model->stash[entry].valid = 0;
+}
+
 static void book_clear(model_t *model, int book)
 {
   book_state_t *state = &model->books[book];
@@ -448,7 +474,10 @@ static void book_clear(model_t *model, int book)
 
   map_free(&state->orders);
   map_init(&state->orders, 64);
+  book_forget_ways(model, book);
   for (side = 0; side < NUM_SIDES; side++) {
+    model->ovf_used         -= state->ovf_levels[side];
+    state->ovf_levels[side]  = 0;
     state->levels[side].size = 0;
     state->anchored[side]    = 0;
   }
@@ -479,6 +508,101 @@ static int window_holds(const book_state_t *state, int side, int64_t key)
   return key >= state->anchor[side] && key <= state->anchor[side] + WINDOW_KEYS - 1;
 }
 
+/* -----------------------------------------------------------------------------
+ * Anchor sliding and overflow
+ * -------------------------------------------------------------------------- */
+static int64_t window_end(const book_state_t *state, int side)
+{
+  return state->anchor[side] + WINDOW_KEYS - 1;
+}
+
+/* Returns 1 when the change needed a new overflow entry and found none */
+static int sliding_change(model_t *model, book_state_t *state, const change_t *change, int *wrap)
+{
+  level_list_t *list = &state->levels[change->side];
+  int           deep;
+
+  if (!state->anchored[change->side]) {
+    state->anchored[change->side] = 1;
+    state->anchor[change->side]   = floor_step(change->key) - ANCHOR_OFFSET;
+  }
+
+  deep = change->key > window_end(state, change->side);
+  if (deep && level_search(list, change->key) < 0) {
+    if (model->ovf_used >= OVF_ENTRIES)
+      return 1;
+    model->ovf_used++;
+    state->ovf_levels[change->side]++;
+  }
+
+  *wrap |= level_apply(list, change->key, change->dqty, change->dcount);
+  if (deep && level_search(list, change->key) < 0) {
+    model->ovf_used--;
+    state->ovf_levels[change->side]--;
+  }
+  return 0;
+}
+
+/* Levels leave the window deepest first, so when the store runs out the
+ * shallowest of them are the ones lost. Returns 1 when a level was lost. */
+static int sliding_anchor(model_t *model, book_state_t *state, int side)
+{
+  level_list_t *list = &state->levels[side];
+  int64_t       touch;
+  int64_t       target;
+  int64_t       old_end;
+  int64_t       new_end;
+  int           index = 0;
+  int           lost  = 0;
+
+  if (list->size == 0) {
+    state->anchored[side] = 0;
+    return 0;
+  }
+
+  touch = level_best(list)->key;
+  if (touch >= state->anchor[side] + GUARD_LOW && touch <= state->anchor[side] + GUARD_HIGH)
+    return 0;
+
+  target  = floor_step(touch) - ANCHOR_OFFSET;
+  old_end = window_end(state, side);
+  new_end = target + WINDOW_KEYS - 1;
+
+  /* Spill, deepest first */
+  while (target < state->anchor[side] && index < list->size) {
+    int64_t key = list->items[index].key;
+
+    if (key <= new_end)
+      break;
+    if (key > old_end) {
+      index++;
+    } else if (model->ovf_used < OVF_ENTRIES) {
+      model->ovf_used++;
+      state->ovf_levels[side]++;
+      index++;
+    } else {
+      memmove(&list->items[index], &list->items[index + 1],
+              (size_t)(list->size - index - 1) * sizeof(level_t));
+      list->size--;
+      lost = 1;
+    }
+  }
+
+  /* Restore */
+  for (index = 0; target > state->anchor[side] && index < list->size; index++) {
+    int64_t key = list->items[index].key;
+
+    if (key > old_end && key <= new_end) {
+      model->ovf_used--;
+      state->ovf_levels[side]--;
+    }
+  }
+
+  state->anchor[side] = target;
+  model->cnt_slide++;
+  return lost;
+}
+
 static int order_event(model_t *model, const event_in_t *event, int *event_side,
                        change_t *changes, int *num_changes, int *rejected)
 {
@@ -488,6 +612,7 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
   int           over  = 0;
   int           outside = 0;
   int           wrap  = 0;
+  int           lost  = 0;
   int           side;
   int           index;
 
@@ -570,14 +695,19 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
 
   /* Window against the anchors before the event. A dropped add or modify
    * still leaves its order-table entry. */
-  for (index = 0; index < *num_changes; index++)
+  for (index = 0; index < *num_changes && !sliding_on; index++)
     if (!window_holds(state, changes[index].side, changes[index].key))
       outside = 1;
 
   /* Level changes */
   *rejected = outside;
   side      = changes[0].side;
-  for (index = 0; index < *num_changes && !outside; index++) {
+  for (index = 0; index < *num_changes && sliding_on; index++)
+    lost |= sliding_change(model, state, &changes[index], &wrap);
+  if (sliding_on)
+    lost |= sliding_anchor(model, state, side);
+
+  for (index = 0; index < *num_changes && !outside && !sliding_on; index++) {
     if (!state->anchored[side]) {
       state->anchored[side] = 1;
       state->anchor[side]   = floor_step(changes[index].key) - ANCHOR_OFFSET;
@@ -585,7 +715,7 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
     wrap |= level_apply(&state->levels[side], changes[index].key, changes[index].dqty,
                         changes[index].dcount);
   }
-  if (!outside && state->levels[side].size == 0)
+  if (!outside && !sliding_on && state->levels[side].size == 0)
     state->anchored[side] = 0;
 
   /* Order table update */
@@ -635,6 +765,8 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
     return SDW_ERR_OVER_EXEC;
   if (wrap)
     return SDW_ERR_QTY_OVF;
+  if (lost)
+    return SDW_ERR_OVF_FULL;
   return 0;
 }
 
@@ -753,6 +885,8 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   stash = stash_live(model);
   if (stash > model->stash_high)
     model->stash_high = stash;
+  if (model->ovf_used > model->ovf_high)
+    model->ovf_high = model->ovf_used;
   return beats;
 }
 
@@ -768,7 +902,8 @@ static int audit_fault(int faults, const char *text, int book, long long value)
 
 static int model_audit(const model_t *model)
 {
-  int faults = 0;
+  int faults   = 0;
+  int ovf_used = 0;
   int book;
   int live_ways[NUM_BOOKS] = {0};
   int half;
@@ -801,6 +936,8 @@ static int model_audit(const model_t *model)
 
       sums[side]   = (uint64_t *)calloc((size_t)list->size + 1, sizeof(uint64_t));
       counts[side] = (uint32_t *)calloc((size_t)list->size + 1, sizeof(uint32_t));
+      int                 deep = 0;
+
       if (state->anchored[side] != (list->size > 0))
         faults = audit_fault(faults, "anchor present without levels", book, side);
       for (index = 0; index < list->size; index++) {
@@ -808,9 +945,22 @@ static int model_audit(const model_t *model)
           faults = audit_fault(faults, "levels out of order", book, list->items[index].key);
         if (list->items[index].count == 0)
           faults = audit_fault(faults, "empty level kept", book, list->items[index].key);
-        if (!window_holds(state, side, list->items[index].key))
+        if (sliding_on && list->items[index].key < state->anchor[side])
+          faults = audit_fault(faults, "level better than window", book, list->items[index].key);
+        else if (sliding_on)
+          deep += list->items[index].key > window_end(state, side);
+        else if (!window_holds(state, side, list->items[index].key))
           faults = audit_fault(faults, "level outside window", book, list->items[index].key);
       }
+
+      /* Overflow levels and touch position */
+      if (deep != state->ovf_levels[side])
+        faults = audit_fault(faults, "overflow level count differs", book, deep);
+      ovf_used += state->ovf_levels[side];
+      if (sliding_on && list->size > 0 &&
+          (level_best(list)->key < state->anchor[side] + GUARD_LOW ||
+           level_best(list)->key > state->anchor[side] + GUARD_HIGH))
+        faults = audit_fault(faults, "touch outside guard band", book, level_best(list)->key);
     }
 
     /* Orders against the table and the levels */
@@ -849,6 +999,9 @@ static int model_audit(const model_t *model)
       free(counts[side]);
     }
   }
+
+  if (ovf_used != model->ovf_used || ovf_used > OVF_ENTRIES)
+    faults = audit_fault(faults, "overflow occupancy differs", -1, model->ovf_used);
   return faults;
 }
 
@@ -938,10 +1091,14 @@ unsigned sdw_model_counter(int offset)
     return model->cnt_execute;
   case SDW_CNT_CLEAR:
     return model->cnt_clear;
-  case REG_SNAP_STATUS:
   case REG_OVF_LEVEL:
-  case REG_SCRUB_STATUS:
+    if (!sliding_on)
+      return 0;
+    return (unsigned)model->ovf_used | ((unsigned)model->ovf_high << 16);
   case REG_CNT_SLIDE:
+    return sliding_on ? model->cnt_slide : 0;
+  case REG_SNAP_STATUS:
+  case REG_SCRUB_STATUS:
   case REG_CNT_SNAPSHOT:
     return 0;
   default:
@@ -1003,6 +1160,7 @@ void sdw_model_counter_clear(void)
   model->cnt_delete  = 0;
   model->cnt_execute = 0;
   model->cnt_clear   = 0;
+  model->cnt_slide   = 0;
 }
 
 int sdw_model_audit(void)
@@ -1013,6 +1171,348 @@ int sdw_model_audit(void)
 void sdw_model_hash(int book, unsigned long long order_id, unsigned *set0, unsigned *set1)
 {
   order_hash(book, (uint64_t)order_id, set0, set1);
+}
+
+void sdw_model_set_sliding(int on)
+{
+  sliding_on = on != 0;
+}
+
+int sdw_model_sliding(void)
+{
+  return sliding_on;
+}
+
+int sdw_model_ovf_occupancy(void)
+{
+  return model_get()->ovf_used;
+}
+
+int sdw_model_ovf_high_water(void)
+{
+  return model_get()->ovf_high;
+}
+
+int sdw_model_ovf_levels(int book, int side)
+{
+  return model_get()->books[book & 15].ovf_levels[side & 1];
+}
+
+unsigned sdw_model_slides(void)
+{
+  return model_get()->cnt_slide;
+}
+
+/* =============================================================================
+ * Consumer book
+ * ============================================================================= */
+
+typedef struct {
+  int64_t  key;
+  uint32_t qty;
+  uint32_t count;
+  int      known;
+} consumer_level_t;
+
+/* Sorted by ascending key, best first */
+typedef struct {
+  consumer_level_t *items;
+  int               size;
+  int               capacity;
+} consumer_side_t;
+
+typedef struct {
+  consumer_side_t sides[NUM_BOOKS][NUM_SIDES];
+  uint32_t        last_seq[NUM_BOOKS];
+
+  /* Walk in progress */
+  int             walking;
+  int             walk_book;
+  int             walk_sent[NUM_SIDES];
+  int64_t         walk_key[NUM_SIDES];
+
+  /* Beat 0 waiting for its delta */
+  int             top_open;
+  int             top_book;
+  int             top_side;
+  uint32_t        top_seq;
+} consumer_t;
+
+static consumer_t consumer;
+
+static uint32_t beat_field(const svBitVecVal *beat, int lsb, int width)
+{
+  uint64_t pair = (uint64_t)beat[lsb / 32];
+
+  if (lsb / 32 + 1 < SDW_BEAT_WORDS)
+    pair |= (uint64_t)beat[lsb / 32 + 1] << 32;
+  pair >>= lsb % 32;
+  return width == 32 ? (uint32_t)pair : (uint32_t)pair & ((1u << width) - 1);
+}
+
+/* 1 when every bit outside the listed fields is 0 */
+static int beat_clean(const svBitVecVal *beat, const int *fields, int num_fields)
+{
+  svBitVecVal mask[SDW_BEAT_WORDS];
+  int         index;
+  int         bit;
+
+  memset(mask, 0, sizeof(mask));
+  for (index = 0; index < num_fields; index++)
+    for (bit = fields[2 * index]; bit < fields[2 * index] + fields[2 * index + 1]; bit++)
+      mask[bit / 32] |= 1u << (bit % 32);
+  for (index = 0; index < SDW_BEAT_WORDS; index++)
+    if (beat[index] & ~mask[index])
+      return 0;
+  return 1;
+}
+
+static int consumer_search(const consumer_side_t *list, int64_t key)
+{
+  int low  = 0;
+  int high = list->size - 1;
+
+  while (low <= high) {
+    int middle = (low + high) / 2;
+
+    if (list->items[middle].key == key)
+      return middle;
+    if (list->items[middle].key < key)
+      low = middle + 1;
+    else
+      high = middle - 1;
+  }
+  return -low - 1;
+}
+
+/* A count of -1 keeps the count already held, or marks it unknown for a new level */
+static void consumer_set(int book, int side, int32_t price, uint32_t qty, int64_t count)
+{
+  consumer_side_t  *list     = &consumer.sides[book][side];
+  int64_t           key      = price_key(side, price);
+  int               position = consumer_search(list, key);
+  consumer_level_t *level;
+
+  if (count == 0) {
+    if (position >= 0) {
+      memmove(&list->items[position], &list->items[position + 1],
+              (size_t)(list->size - position - 1) * sizeof(consumer_level_t));
+      list->size--;
+    }
+    return;
+  }
+
+  if (position < 0) {
+    position = -position - 1;
+    if (list->size == list->capacity) {
+      list->capacity = list->capacity ? list->capacity * 2 : 64;
+      list->items    = (consumer_level_t *)realloc(list->items, (size_t)list->capacity * sizeof(consumer_level_t));
+      if (!list->items) {
+        fprintf(stderr, "sdw_consumer: out of memory\n");
+        abort();
+      }
+    }
+    memmove(&list->items[position + 1], &list->items[position],
+            (size_t)(list->size - position) * sizeof(consumer_level_t));
+    list->size++;
+    list->items[position].key   = key;
+    list->items[position].count = 0;
+    list->items[position].known = 0;
+  }
+
+  level      = &list->items[position];
+  level->qty = qty;
+  if (count > 0) {
+    level->count = (uint32_t)count;
+    level->known = 1;
+  }
+}
+
+static int consumer_top(const svBitVecVal *beat)
+{
+  int      type       = (int)beat_field(beat, 3, 3);
+  int      side       = (int)beat_field(beat, 6, 1);
+  int      book       = (int)beat_field(beat, 7, 4);
+  int      valid[2]   = {(int)beat_field(beat, 14, 1), (int)beat_field(beat, 15, 1)};
+  uint32_t best_count = beat_field(beat, 16, 16);
+  int32_t  price[2]   = {(int32_t)beat[4], (int32_t)beat[6]};
+  uint32_t qty[2]     = {beat[5], beat[7]};
+  int      other;
+
+  if ((!valid[BID] && (price[BID] || qty[BID])) || (!valid[ASK] && (price[ASK] || qty[ASK])))
+    return SDW_BEAT_BAD_FIELD;
+  if (valid[side] ? best_count == 0 : best_count != 0)
+    return SDW_BEAT_BAD_FIELD;
+
+  consumer.last_seq[book] = beat[1];
+  consumer.top_open       = 1;
+  consumer.top_book       = book;
+  consumer.top_side       = side;
+  consumer.top_seq        = beat[1];
+
+  if (type == EV_CLEAR) {
+    consumer.sides[book][BID].size = 0;
+    consumer.sides[book][ASK].size = 0;
+    return SDW_BEAT_OK;
+  }
+
+  /* Beat 0 carries no count for the other side, so none is invented */
+  if (valid[side])
+    consumer_set(book, side, price[side], qty[side], best_count);
+  other = side ^ 1;
+  if (valid[other])
+    consumer_set(book, other, price[other], qty[other], -1);
+  return SDW_BEAT_OK;
+}
+
+static int consumer_delta(const svBitVecVal *beat)
+{
+  static const int fields[] = {0, 10, 32, 112, 160, 80};
+  int              levels   = (int)beat_field(beat, 3, 2);
+  int              side     = (int)beat_field(beat, 5, 1);
+  int              book     = (int)beat_field(beat, 6, 4);
+  int              index;
+
+  if (!beat_clean(beat, fields, 3))
+    return SDW_BEAT_BAD_RESERVED;
+  if (levels < 1 || levels > 2)
+    return SDW_BEAT_BAD_FIELD;
+  if (levels == 1 && (beat[5] || beat[6] || beat[7]))
+    return SDW_BEAT_BAD_FIELD;
+  for (index = 0; index < levels; index++)
+    if (beat_field(beat, 128 + 96 * index, 16) == 0 && beat[3 + 3 * index] != 0)
+      return SDW_BEAT_BAD_FIELD;
+  if (!consumer.top_open || consumer.top_book != book || consumer.top_side != side || consumer.top_seq != beat[1])
+    return SDW_BEAT_BAD_ORDER;
+
+  consumer.top_open = 0;
+  for (index = 0; index < levels; index++)
+    consumer_set(book, side, (int32_t)beat[2 + 3 * index], beat[3 + 3 * index],
+                 beat_field(beat, 128 + 96 * index, 16));
+  return SDW_BEAT_OK;
+}
+
+static int consumer_snapshot(const svBitVecVal *beat, int kind)
+{
+  static const int begin_fields[] = {0, 3, 7, 4, 32, 32};
+  static const int level_fields[] = {0, 3, 6, 5, 16, 96};
+  static const int end_fields[]   = {0, 3, 7, 4, 32, 32, 96, 32};
+  int              book = (int)beat_field(beat, 7, 4);
+  int              side = (int)beat_field(beat, 6, 1);
+  int64_t          key;
+
+  switch (kind) {
+  case REC_BEGIN:
+    if (!beat_clean(beat, begin_fields, 3))
+      return SDW_BEAT_BAD_RESERVED;
+    if (consumer.walking)
+      return SDW_BEAT_BAD_ORDER;
+    if (beat[1] != consumer.last_seq[book])
+      return SDW_BEAT_BAD_FIELD;
+    consumer.walking      = 1;
+    consumer.walk_book    = book;
+    consumer.walk_sent[0] = 0;
+    consumer.walk_sent[1] = 0;
+    return SDW_BEAT_OK;
+
+  case REC_LEVEL:
+    if (!beat_clean(beat, level_fields, 3))
+      return SDW_BEAT_BAD_RESERVED;
+    if (!consumer.walking || consumer.walk_book != book || (side == BID && consumer.walk_sent[ASK]))
+      return SDW_BEAT_BAD_ORDER;
+    key = price_key(side, (int32_t)beat[1]);
+    if (consumer.walk_sent[side] && key <= consumer.walk_key[side])
+      return SDW_BEAT_BAD_ORDER;
+    if (beat_field(beat, 16, 16) == 0 || beat_field(beat, 96, 16) != (uint32_t)consumer.walk_sent[side])
+      return SDW_BEAT_BAD_FIELD;
+    consumer.walk_sent[side]++;
+    consumer.walk_key[side] = key;
+    consumer_set(book, side, (int32_t)beat[1], beat[2], beat_field(beat, 16, 16));
+    return SDW_BEAT_OK;
+
+  default:
+    if (!beat_clean(beat, end_fields, 4))
+      return SDW_BEAT_BAD_RESERVED;
+    if (!consumer.walking || consumer.walk_book != book)
+      return SDW_BEAT_BAD_ORDER;
+    if (beat[1] != consumer.last_seq[book] || beat_field(beat, 96, 16) != (uint32_t)consumer.walk_sent[BID] ||
+        beat_field(beat, 112, 16) != (uint32_t)consumer.walk_sent[ASK])
+      return SDW_BEAT_BAD_FIELD;
+    consumer.walking = 0;
+    return SDW_BEAT_OK;
+  }
+}
+
+void sdw_consumer_reset(void)
+{
+  int book;
+  int side;
+
+  for (book = 0; book < NUM_BOOKS; book++) {
+    for (side = 0; side < NUM_SIDES; side++)
+      consumer.sides[book][side].size = 0;
+    consumer.last_seq[book] = 0;
+  }
+  consumer.walking  = 0;
+  consumer.top_open = 0;
+}
+
+/* A malformed beat changes no level */
+int sdw_consumer_apply(const svBitVecVal *beat)
+{
+  int kind = (int)(beat[0] & 7);
+  int top_open = consumer.top_open;
+
+  consumer.top_open = 0;
+  switch (kind) {
+  case REC_TOP:
+    return consumer_top(beat);
+  case REC_DELTA:
+    consumer.top_open = top_open;
+    return consumer_delta(beat);
+  case REC_BEGIN:
+  case REC_LEVEL:
+  case REC_END:
+    return consumer_snapshot(beat, kind);
+  default:
+    return SDW_BEAT_BAD_KIND;
+  }
+}
+
+int sdw_consumer_level(int book, int side, int price, unsigned *qty, unsigned *count)
+{
+  const consumer_side_t *list     = &consumer.sides[book & 15][side & 1];
+  int                    position = consumer_search(list, price_key(side & 1, price));
+
+  *qty   = 0;
+  *count = 0;
+  if (position < 0)
+    return SDW_LEVEL_ABSENT;
+  *qty   = list->items[position].qty;
+  *count = list->items[position].known ? list->items[position].count : 0;
+  return list->items[position].known ? SDW_LEVEL_PRESENT : SDW_LEVEL_NO_COUNT;
+}
+
+int sdw_consumer_equals_model(int book)
+{
+  const book_state_t *state = &model_get()->books[book & 15];
+  int                 side;
+  int                 index;
+
+  for (side = 0; side < NUM_SIDES; side++) {
+    const consumer_side_t *list = &consumer.sides[book & 15][side];
+
+    if (list->size != state->levels[side].size)
+      return 0;
+    for (index = 0; index < list->size; index++) {
+      const level_t *level = level_at(&state->levels[side], index);
+
+      if (!list->items[index].known || list->items[index].key != level->key ||
+          list->items[index].qty != level->qty || list->items[index].count != level->count)
+        return 0;
+    }
+  }
+  return 1;
 }
 
 /* =============================================================================
@@ -1029,6 +1529,29 @@ void sdw_model_hash(int book, unsigned long long order_id, unsigned *set0, unsig
 #define BURST_ID_TAG   0xE5ull
 #define UNKNOWN_ID_TAG 0xD0ull
 
+#define MOVE_TICKS     1500
+#define MOVE_BODY      300
+#define MOVE_OPPOSITE  10
+#define MOVE_GAP       2000
+#define MOVE_SETTLE    200
+#define MOVE_FLOW      3000
+
+#define WALK_TARGET    300
+#define WALK_TURN      400
+#define WALK_RANGE     30000
+#define WALK_DEEP      2
+#define WALK_FAR       3000
+
+#define FILL_WARMUP    3000
+#define FILL_QUOTA     60
+#define FILL_STEP      5
+#define FILL_RESUME    20000
+
+#define RECOVERY_RATE  400
+#define MANY_CLEARS    40
+#define CLEAR_QUIET    400
+#define CLEAR_ORDERS   20
+
 typedef struct {
   uint64_t *ids;
   int       size;
@@ -1040,6 +1563,8 @@ typedef struct {
   uint64_t  next_id;
   int       clears;
   int64_t   mid;
+  int64_t   home;
+  int       trend;
   int       recover;
   id_list_t live[NUM_SIDES];
 } gen_book_t;
@@ -1048,7 +1573,11 @@ typedef struct {
   int32_t  price;
   uint64_t id;
   uint32_t qty;
+  int      side;
+  int64_t  key;
 } plan_order_t;
+
+enum { REPLAY_IDLE, REPLAY_DROP, REPLAY_CLEAR, REPLAY_ADD };
 
 typedef struct {
   int      type;
@@ -1087,6 +1616,24 @@ typedef struct {
   int          burst_index;
   int32_t      burst_price;
   int          burst_side;
+
+  /* Limit move and overflow fill */
+  long         counter;
+  uint64_t     jump_id;
+  int          fill_book;
+  int          fill_count;
+  uint32_t     fill_errors;
+
+  /* Clear and replay of one book */
+  int          replay_book;
+  int          replay_phase;
+  int          replay_drops;
+  int          replay_size;
+  int          replay_position;
+  int          replay_capacity;
+  plan_order_t *replay;
+  int          many_clears;
+  int          quiet;
 } gen_t;
 
 static gen_t *gen_main;
@@ -1854,6 +2401,520 @@ static void gen_fill(gen_t *gen, gen_event_t *event)
 }
 
 /* -----------------------------------------------------------------------------
+ * Walk flow
+ * -------------------------------------------------------------------------- */
+static const order_t *gen_order_at(gen_t *gen, int book, int side, int64_t key)
+{
+  const id_list_t *list = &gen->books[book].live[side];
+  int              index;
+
+  for (index = list->size - 1; index >= 0; index--) {
+    const order_t *order = map_find(&gen->shadow->books[book].orders, list->ids[index]);
+
+    if (price_key(side, order->price) == key)
+      return order;
+  }
+  return NULL;
+}
+
+static const order_t *gen_pick_far(gen_t *gen, int book, int side)
+{
+  const order_t *worst = NULL;
+  int            tries;
+
+  if (gen->books[book].live[side].size == 0)
+    return NULL;
+  for (tries = 0; tries < 3; tries++) {
+    const order_t *order = gen_pick_order(gen, book, side, 0);
+
+    if (!worst || price_key(side, order->price) > price_key(side, worst->price))
+      worst = order;
+  }
+  return worst;
+}
+
+static int32_t gen_walk_price(gen_t *gen, int book, int side)
+{
+  int64_t  mid   = gen->books[book].mid;
+  uint32_t draw  = gen_below(gen, 16);
+  int64_t  depth = draw < 12 ? gen_below(gen, 6) : draw < 15 ? gen_below(gen, 40) : gen_below(gen, 400);
+
+  /* Now and then a level far enough out to land in overflow */
+  if (draw == 15 && gen_below(gen, 8) == 0)
+    depth = WALK_FAR + gen_below(gen, 1500);
+
+  return (int32_t)(side == ASK ? mid + 1 + depth : mid - 1 - depth);
+}
+
+/* The mid drifts with a trend that turns now and then, and each touch follows
+ * it, so the guard band is crossed without any regard for the anchors. */
+static void gen_walk_step(gen_t *gen, int book, gen_event_t *event)
+{
+  const book_state_t *state = &gen->shadow->books[book];
+  gen_book_t         *entry = &gen->books[book];
+  int                 first = (int)gen_below(gen, 2);
+  const order_t      *order;
+  int                 orders;
+  int                 pass;
+  int                 side;
+  uint32_t            share;
+  uint32_t            draw;
+  uint32_t            amount;
+
+  /* Mid price */
+  if (gen_below(gen, WALK_TURN) == 0)
+    entry->trend = -entry->trend;
+  if (entry->mid > entry->home + WALK_RANGE)
+    entry->trend = -1;
+  else if (entry->mid < entry->home - WALK_RANGE)
+    entry->trend = 1;
+  if (gen_below(gen, 2))
+    entry->mid += entry->trend;
+
+  /* Orders through the mid trade */
+  for (pass = 0; pass < 2; pass++) {
+    const level_t *best = gen_best(gen, book, first ^ pass);
+    int64_t        price;
+
+    side = first ^ pass;
+    if (!best)
+      continue;
+    price = key_price(side, best->key);
+    if (side == BID ? price < entry->mid : price > entry->mid)
+      continue;
+    order = gen_order_at(gen, book, side, best->key);
+    if (order) {
+      gen_event(event, EV_EXECUTE, book, side, order->id, 0, order->qty);
+      return;
+    }
+  }
+
+  /* Overflow levels are cancelled to keep the shared store far from full */
+  for (pass = 0; pass < 2; pass++) {
+    side = first ^ pass;
+    if (state->ovf_levels[side] <= WALK_DEEP)
+      continue;
+    order = gen_order_at(gen, book, side, state->levels[side].items[0].key);
+    if (order) {
+      gen_event(event, EV_DELETE, book, side, order->id, 0, 0);
+      return;
+    }
+  }
+
+  /* Normal flow */
+  orders = gen_book_orders(gen, book);
+  share  = orders < 40 ? 70 : orders > 2 * WALK_TARGET ? 25 : orders > WALK_TARGET ? 40 : 50;
+  side   = first;
+  if (orders == 0 || gen_below(gen, 100) < share) {
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), gen_walk_price(gen, book, side),
+              gen_quantity(gen));
+    return;
+  }
+
+  if (entry->live[side].size == 0)
+    side ^= 1;
+  draw = gen_below(gen, 100);
+  if (draw < 35) {
+    order = gen_pick_far(gen, book, side);
+    gen_event(event, EV_DELETE, book, side, order->id, 0, 0);
+  } else if (draw < 60) {
+    order  = gen_pick_order(gen, book, side, 1);
+    amount = order->qty;
+    if (order->qty > 1 && gen_below(gen, 2))
+      amount = 1 + gen_below(gen, order->qty - 1);
+    gen_event(event, EV_EXECUTE, book, side, order->id, 0, amount);
+  } else if (draw < 80) {
+    order = gen_pick_order(gen, book, side, 0);
+    gen_event(event, EV_MODIFY, book, side, order->id, gen_walk_price(gen, book, side), gen_quantity(gen));
+  } else {
+    order = gen_pick_order(gen, book, side, 0);
+    gen_event(event, EV_MODIFY, book, side, order->id, order->price, gen_quantity(gen));
+  }
+}
+
+static void gen_walk(gen_t *gen, gen_event_t *event)
+{
+  int book = gen_pick_book(gen);
+
+  if (gen_recover(gen, book, event))
+    return;
+  gen_walk_step(gen, book, event);
+}
+
+/* -----------------------------------------------------------------------------
+ * Limit move
+ * -------------------------------------------------------------------------- */
+static void gen_plan_add(gen_t *gen, int side, int32_t price)
+{
+  plan_order_t *order = &gen->plan[gen->plan_size++];
+
+  order->side  = side;
+  order->price = price;
+  order->key   = price_key(side, price);
+  order->id    = gen_fresh_id(gen, gen->focus_book);
+  order->qty   = gen_quantity(gen);
+}
+
+/* A far opposite side, one lone order at the touch, then a body of levels
+ * that starts MOVE_TICKS deeper and runs past the window */
+static void gen_plan_move(gen_t *gen)
+{
+  int     side  = gen->focus_side;
+  int64_t mid   = gen->books[gen->focus_book].mid;
+  int32_t touch = (int32_t)(side == ASK ? mid + 1 : mid - 1);
+  int64_t key   = price_key(side, touch) + MOVE_TICKS;
+  int     level;
+
+  gen->plan_size     = 0;
+  gen->plan_position = 0;
+  for (level = 0; level < MOVE_OPPOSITE; level++)
+    gen_plan_add(gen, side ^ 1, side == ASK ? touch - MOVE_GAP - 3 * level : touch + MOVE_GAP + 3 * level);
+
+  gen_plan_add(gen, side, touch);
+  gen->jump_id = gen->plan[gen->plan_size - 1].id;
+
+  for (level = 0; level < MOVE_BODY; level++) {
+    int orders = 1 + (int)gen_below(gen, 2);
+
+    while (orders--)
+      gen_plan_add(gen, side, key_price(side, key));
+    key += 1 + gen_below(gen, 16);
+  }
+}
+
+static void gen_limit_move(gen_t *gen, gen_event_t *event)
+{
+  int            book  = gen->focus_book;
+  int            side  = gen->focus_side;
+  gen_book_t    *entry = &gen->books[book];
+  const level_t *best;
+  plan_order_t  *order;
+  int32_t        price;
+
+  if (gen_single_recover(gen, event))
+    return;
+
+  switch (gen->phase) {
+  case 0:
+    gen_plan_move(gen);
+    gen->phase = 1;
+    /* fall through */
+
+  case 1:
+    order = &gen->plan[gen->plan_position++];
+    gen_event(event, EV_ADD, book, order->side, order->id, order->price, order->qty);
+    if (gen->plan_position == gen->plan_size)
+      gen->phase = 2;
+    return;
+
+  case 2:
+    gen_event(event, EV_DELETE, book, side, gen->jump_id, 0, 0);
+    entry->mid   = gen->plan[MOVE_OPPOSITE + 1].price + (side == BID ? 1 : -1);
+    gen->phase   = 3;
+    gen->counter = 0;
+    return;
+
+  case 3:
+  case 5:
+    gen_walk_step(gen, book, event);
+    if (++gen->counter == (gen->phase == 3 ? MOVE_SETTLE : MOVE_FLOW))
+      gen->phase++;
+    return;
+
+  case 4:
+    best = gen_best(gen, book, side);
+    gen->phase   = 5;
+    gen->counter = 0;
+    if (!best) {
+      gen_walk_step(gen, book, event);
+      return;
+    }
+    price = key_price(side, best->key - MOVE_TICKS);
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), price, gen_quantity(gen));
+    entry->mid = price + (side == BID ? 1 : -1);
+    return;
+
+  default:
+    if (entry->live[side].size == 0)
+      side ^= 1;
+    if (entry->live[side].size == 0) {
+      gen->phase = 0;
+      gen_limit_move(gen, event);
+      return;
+    }
+    gen_event(event, EV_DELETE, book, side, entry->live[side].ids[entry->live[side].size - 1], 0, 0);
+    return;
+  }
+}
+
+/* -----------------------------------------------------------------------------
+ * Overflow fill
+ * -------------------------------------------------------------------------- */
+static void gen_ovf_fill(gen_t *gen, gen_event_t *event)
+{
+  const book_state_t *state;
+  const level_list_t *list;
+  int64_t             key;
+  int                 side;
+  int                 tries;
+
+  if (gen->phase == 0) {
+    gen_mixed(gen, event);
+    if (++gen->counter >= FILL_WARMUP) {
+      gen->phase       = 1;
+      gen->fill_book   = gen->focus_book;
+      gen->fill_count  = 0;
+      gen->fill_errors = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+    }
+    return;
+  }
+
+  if (gen->phase == 1 && gen->shadow->err_count[SDW_ERR_OVF_FULL] != gen->fill_errors) {
+    gen->phase      = 2;
+    gen->counter    = 0;
+    gen->fill_book  = (gen->fill_book + 1) % NUM_BOOKS;
+    gen->fill_count = 0;
+  }
+  if (gen->phase == 2) {
+    gen_mixed(gen, event);
+    if (++gen->counter >= FILL_RESUME) {
+      gen->phase       = 1;
+      gen->fill_errors = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+    }
+    return;
+  }
+
+  /* One book at a time, so no two slides race for the last entries */
+  for (tries = 0; tries < NUM_BOOKS; tries++) {
+    if (gen->fill_count < FILL_QUOTA && !gen->shadow->books[gen->fill_book].stale &&
+        (gen->books_mask & (1u << gen->fill_book)))
+      break;
+    gen->fill_book  = (gen->fill_book + 1) % NUM_BOOKS;
+    gen->fill_count = 0;
+  }
+  if (tries == NUM_BOOKS) {
+    gen_mixed(gen, event);
+    return;
+  }
+
+  state = &gen->shadow->books[gen->fill_book];
+  side  = gen->fill_count & 1;
+  if (!state->anchored[side])
+    side ^= 1;
+  if (!state->anchored[side]) {
+    gen_mixed_normal(gen, gen->fill_book, 0, event);
+    return;
+  }
+
+  list = &state->levels[side];
+  key  = list->items[0].key > window_end(state, side) ? list->items[0].key : window_end(state, side);
+  key += 1 + gen_below(gen, FILL_STEP);
+  gen_event(event, EV_ADD, gen->fill_book, side, gen_fresh_id(gen, gen->fill_book), key_price(side, key),
+            gen_quantity(gen));
+  gen->fill_count++;
+}
+
+/* -----------------------------------------------------------------------------
+ * Clear and replay
+ * -------------------------------------------------------------------------- */
+static int gen_replay_order(const void *left, const void *right)
+{
+  const plan_order_t *a = (const plan_order_t *)left;
+  const plan_order_t *b = (const plan_order_t *)right;
+
+  if (a->side != b->side)
+    return a->side - b->side;
+  if (a->key != b->key)
+    return a->key < b->key ? -1 : 1;
+  return a->id < b->id ? -1 : a->id > b->id;
+}
+
+/* Orders are replayed best first, so the first add sets the anchor at the
+ * touch. Without sliding an order outside that window would be an error, so
+ * it is left out of the replay. */
+static void gen_replay_capture(gen_t *gen, int book)
+{
+  const order_map_t *orders = &gen->shadow->books[book].orders;
+  uint32_t           slot;
+  int                index;
+  int                kept = 0;
+  int64_t            anchor[NUM_SIDES];
+  int                anchored[NUM_SIDES] = {0, 0};
+
+  if (orders->size > gen->replay_capacity) {
+    gen->replay_capacity = orders->size * 2;
+    gen->replay = (plan_order_t *)realloc(gen->replay, (size_t)gen->replay_capacity * sizeof(plan_order_t));
+    if (!gen->replay) {
+      fprintf(stderr, "sdw_gen: out of memory\n");
+      abort();
+    }
+  }
+
+  gen->replay_size = 0;
+  for (slot = 0; slot <= orders->mask; slot++) {
+    const order_t *order = &orders->slots[slot];
+    plan_order_t  *entry;
+
+    if (!order->used)
+      continue;
+    entry        = &gen->replay[gen->replay_size++];
+    entry->side  = order->side;
+    entry->price = order->price;
+    entry->key   = price_key(order->side, order->price);
+    entry->id    = order->id;
+    entry->qty   = order->qty;
+  }
+  qsort(gen->replay, (size_t)gen->replay_size, sizeof(plan_order_t), gen_replay_order);
+
+  for (index = 0; index < gen->replay_size; index++) {
+    plan_order_t *entry = &gen->replay[index];
+
+    if (!anchored[entry->side]) {
+      anchored[entry->side] = 1;
+      anchor[entry->side]   = floor_step(entry->key) - ANCHOR_OFFSET;
+    }
+    if (sliding_on || entry->key <= anchor[entry->side] + WINDOW_KEYS - 1)
+      gen->replay[kept++] = *entry;
+  }
+  gen->replay_size     = kept;
+  gen->replay_position = 0;
+}
+
+static void gen_replay_done(gen_t *gen)
+{
+  gen->replay_book  = -1;
+  gen->replay_phase = REPLAY_IDLE;
+  gen->quiet        = 0;
+}
+
+static int gen_replay_step(gen_t *gen, gen_event_t *event)
+{
+  int           book = gen->replay_book;
+  plan_order_t *order;
+
+  if (book < 0)
+    return 0;
+
+  if (gen->replay_phase == REPLAY_DROP) {
+    if (gen->replay_drops > 0 && gen->shadow->books[book].stale) {
+      gen->replay_drops--;
+      gen_event(event, EV_ADD, book, (int)gen_below(gen, 2), gen_fresh_id(gen, book), (int32_t)gen->books[book].mid,
+                gen_quantity(gen));
+      return 1;
+    }
+    gen->replay_phase = REPLAY_CLEAR;
+  }
+
+  if (gen->replay_phase == REPLAY_CLEAR) {
+    gen_replay_capture(gen, book);
+    gen_event(event, EV_CLEAR, book, (int)gen_below(gen, 2), 0, 0, 0);
+    gen->replay_phase = REPLAY_ADD;
+    if (gen->replay_size == 0)
+      gen_replay_done(gen);
+    return 1;
+  }
+
+  order = &gen->replay[gen->replay_position++];
+  gen_event(event, EV_ADD, book, order->side, order->id, order->price, order->qty);
+  if (gen->replay_position == gen->replay_size)
+    gen_replay_done(gen);
+  return 1;
+}
+
+/* Errors a feed handler recovers from by clear and replay */
+static int gen_recovery_inject(gen_t *gen, int book, gen_event_t *event)
+{
+  static const int    types[3] = {EV_MODIFY, EV_DELETE, EV_EXECUTE};
+  const book_state_t *state    = &gen->shadow->books[book];
+  int                 side     = (int)gen_below(gen, 2);
+  const order_t      *order    = gen_pick_order(gen, book, side, 0);
+  int32_t             mid      = (int32_t)gen->books[book].mid;
+  uint32_t            kind     = gen_below(gen, 6);
+
+  if ((kind == 0 && !state->armed) || ((kind == 1 || kind == 4) && !order))
+    kind = 5;
+
+  switch (kind) {
+  case 0:
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), mid, gen_quantity(gen));
+    event->seq_set = 1;
+    event->seq     = state->expected + 1 + gen_below(gen, 1000);
+    break;
+  case 1:
+    gen_event(event, EV_ADD, book, (int)gen_below(gen, 2), order->id, order->price, gen_quantity(gen));
+    break;
+  case 2:
+    gen_event(event, types[gen_below(gen, 3)], book, side, (UNKNOWN_ID_TAG << 56) | (gen_random(gen) >> 8), mid,
+              gen_quantity(gen));
+    break;
+  case 3:
+    if (order && gen_below(gen, 2))
+      gen_event(event, gen_below(gen, 2) ? EV_MODIFY : EV_EXECUTE, book, side, order->id, order->price, 0);
+    else
+      gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), mid, 0);
+    break;
+  case 4:
+    gen_event(event, EV_EXECUTE, book, side, order->id, 0, order->qty + 1 + gen_below(gen, 50));
+    break;
+  default:
+    gen_event(event, gen_below(gen, 3) == 0 ? EV_NONE : 6 + (int)gen_below(gen, 2), book, side, gen_random(gen),
+              (int32_t)gen_random(gen), (uint32_t)gen_random(gen));
+    break;
+  }
+  return 1;
+}
+
+static void gen_replay_start(gen_t *gen, int book, int phase, int drops)
+{
+  gen->replay_book  = book;
+  gen->replay_phase = phase;
+  gen->replay_drops = drops;
+}
+
+static void gen_recovery(gen_t *gen, gen_event_t *event)
+{
+  int book;
+  int focus = gen->focus_book;
+
+  /* Replay shares the input with the other books */
+  if (gen->replay_book >= 0 &&
+      (gen_below(gen, 2) || gen->books_mask == (1u << gen->replay_book)) && gen_replay_step(gen, event))
+    return;
+
+  /* A book found stale outside an injection is recovered the same way */
+  for (book = 0; book < NUM_BOOKS && gen->replay_book < 0; book++)
+    if (gen->shadow->books[book].stale && (gen->books_mask & (1u << book))) {
+      gen_replay_start(gen, book, REPLAY_DROP, 0);
+      gen_replay_step(gen, event);
+      return;
+    }
+
+  if (gen->profile == GEN_MANY_CLEARS && gen->replay_book < 0 && gen->many_clears < MANY_CLEARS &&
+      gen->quiet >= CLEAR_QUIET && gen_book_orders(gen, focus) >= CLEAR_ORDERS) {
+    gen->many_clears++;
+    gen_replay_start(gen, focus, REPLAY_CLEAR, 0);
+    gen_replay_step(gen, event);
+    return;
+  }
+
+  do
+    book = gen_pick_book(gen);
+  while (book == gen->replay_book);
+  if (gen->profile == GEN_MANY_CLEARS && gen->replay_book != focus && (gen->books_mask & (1u << focus)) &&
+      gen_below(gen, 3) == 0)
+    book = focus;
+  if (book == focus)
+    gen->quiet++;
+
+  if (gen->profile == GEN_RECOVERY && gen->replay_book < 0 && gen_below(gen, RECOVERY_RATE) == 0 &&
+      gen_recovery_inject(gen, book, event)) {
+    gen_replay_start(gen, book, REPLAY_DROP, (int)gen_below(gen, 3));
+    return;
+  }
+  gen_mixed_normal(gen, book, 0, event);
+}
+
+/* -----------------------------------------------------------------------------
  * Generator API
  * -------------------------------------------------------------------------- */
 static void gen_setup_books(gen_t *gen)
@@ -1879,11 +2940,20 @@ static void gen_setup_books(gen_t *gen)
       entry->mid = -3000 - 500 * (book - 14) - (int64_t)gen_below(gen, 100);
     else
       entry->mid = 20000 + 1000 * book + (int64_t)gen_below(gen, 100);
+    entry->home  = entry->mid;
+    entry->trend = (book & 1) ? 1 : -1;
   }
 
-  gen->phase       = 0;
-  gen->burst_left  = 0;
-  gen->base        = gen->books[gen->focus_book].mid;
+  gen->phase        = 0;
+  gen->burst_left   = 0;
+  gen->base         = gen->books[gen->focus_book].mid;
+  gen->counter      = 0;
+  gen->fill_book    = gen->focus_book;
+  gen->fill_count   = 0;
+  gen->fill_errors  = 0;
+  gen->many_clears  = 0;
+  gen->quiet        = 0;
+  gen_replay_done(gen);
 }
 
 static void gen_restart(void)
@@ -1926,6 +2996,9 @@ void sdw_gen_init(unsigned seed, int profile)
   gen->focus_book = (int)(seed & 15);
   gen->focus_side = (int)((seed >> 4) & 1);
   gen_setup_books(gen);
+
+  if (!sliding_on && (profile == GEN_LIMIT_MOVE || profile == GEN_WALK || profile == GEN_OVF_FILL))
+    fprintf(stderr, "sdw_gen: profile %d needs sdw_model_set_sliding(1)\n", profile);
 }
 
 void sdw_gen_next(svBitVecVal *beat)
@@ -1944,6 +3017,19 @@ void sdw_gen_next(svBitVecVal *beat)
     break;
   case GEN_FILL:
     gen_fill(gen_main, &event);
+    break;
+  case GEN_LIMIT_MOVE:
+    gen_limit_move(gen_main, &event);
+    break;
+  case GEN_WALK:
+    gen_walk(gen_main, &event);
+    break;
+  case GEN_OVF_FILL:
+    gen_ovf_fill(gen_main, &event);
+    break;
+  case GEN_RECOVERY:
+  case GEN_MANY_CLEARS:
+    gen_recovery(gen_main, &event);
     break;
   default:
     gen_mixed(gen_main, &event);
@@ -1964,4 +3050,9 @@ void sdw_gen_set_rate_hint(int books_mask)
 int sdw_gen_live_orders(void)
 {
   return gen_main ? gen_total_orders(gen_main) : 0;
+}
+
+int sdw_gen_replay_book(void)
+{
+  return gen_main ? gen_main->replay_book : -1;
 }

@@ -53,6 +53,8 @@ extern "C" {
 #define SDW_CNT_EXECUTE    0x054
 #define SDW_CNT_CLEAR      0x058
 #define SDW_CNT_ERR_BASE   0x060
+#define SDW_OVF_LEVEL      0x028
+#define SDW_CNT_SLIDE      0x090
 
 /* Returned by sdw_model_counter for a register the model does not predict */
 #define SDW_UNMODELED      0xFFFFFFFFu
@@ -64,6 +66,23 @@ extern "C" {
 #define GEN_ERRORS         3
 #define GEN_CROSSED        4
 #define GEN_FILL           5
+#define GEN_LIMIT_MOVE     6
+#define GEN_WALK           7
+#define GEN_OVF_FILL       8
+#define GEN_RECOVERY       9
+#define GEN_MANY_CLEARS    10
+
+/* Consumer beat checks */
+#define SDW_BEAT_OK           0
+#define SDW_BEAT_BAD_KIND     1
+#define SDW_BEAT_BAD_RESERVED 2
+#define SDW_BEAT_BAD_FIELD    3
+#define SDW_BEAT_BAD_ORDER    4
+
+/* Consumer level lookup */
+#define SDW_LEVEL_ABSENT      0
+#define SDW_LEVEL_PRESENT     1
+#define SDW_LEVEL_NO_COUNT    2
 
 /* -----------------------------------------------------------------------------
  * Model
@@ -92,6 +111,23 @@ int      sdw_model_audit(void);
 /* Order table candidate sets of one order ID */
 void     sdw_model_hash(int book, unsigned long long order_id, unsigned *set0, unsigned *set1);
 
+/* Anchor sliding and the overflow store. The switch is kept across
+ * sdw_model_reset and must only change while every book is empty. */
+void     sdw_model_set_sliding(int on);
+int      sdw_model_sliding(void);
+int      sdw_model_ovf_occupancy(void);
+int      sdw_model_ovf_high_water(void);
+int      sdw_model_ovf_levels(int book, int side);
+unsigned sdw_model_slides(void);
+
+/* -----------------------------------------------------------------------------
+ * Consumer book
+ * -------------------------------------------------------------------------- */
+void     sdw_consumer_reset(void);
+int      sdw_consumer_apply(const svBitVecVal *beat);
+int      sdw_consumer_level(int book, int side, int price, unsigned *qty, unsigned *count);
+int      sdw_consumer_equals_model(int book);
+
 /* -----------------------------------------------------------------------------
  * Generator
  * -------------------------------------------------------------------------- */
@@ -101,6 +137,9 @@ void     sdw_gen_set_rate_hint(int books_mask);
 
 /* Live orders in the generator's own copy of the books */
 int      sdw_gen_live_orders(void);
+
+/* Book being cleared and replayed, or -1 */
+int      sdw_gen_replay_book(void);
 
 #ifdef __cplusplus
 }

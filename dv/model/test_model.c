@@ -787,6 +787,865 @@ static void test_generator(void)
   printf("mixed 1,000,000 events: %.2f s, %.0f events/s\n", seconds, flow.events / (seconds > 0 ? seconds : 1));
 }
 
+/* -----------------------------------------------------------------------------
+ * Anchor sliding
+ * -------------------------------------------------------------------------- */
+static const step_t slide_steps[] = {
+  {"first ask sets anchor 640", ADD, 3, ASK, 1, 1000, 5, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 0},
+  {"ask 1100", ADD, 3, ASK, 2, 1100, 4, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 1100, 4, 1},
+  {"ask 4700", ADD, 3, ASK, 3, 4700, 1, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 1, 1},
+  {"ask 4720", ADD, 3, ASK, 4, 4720, 2, 3,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 2, 1},
+  {"ask 4735 at the window end", ADD, 3, ASK, 5, 4735, 3, 4,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4735, 3, 1},
+  {"ask 890 below the guard band", ADD, 3, ASK, 6, 890, 2, 5,
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 0},
+  {"delete 890, touch back in band", DELETE, 3, BID, 6, 0, 0, 6,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 890, 0, 0},
+  {"delete 1000, touch above band", DELETE, 3, ASK, 1, 0, 0, 7,
+   ASK, 0, 0, 0, 0, 1, 1100, 4, 1, 1, 1000, 0, 0},
+  {"deep add creates overflow level", ADD, 3, ASK, 7, 5000, 7, 8,
+   ASK, 0, 0, 0, 0, 1, 1100, 4, 1, 1, 5000, 7, 1},
+  {"second order at overflow level", ADD, 3, ASK, 8, 5000, 1, 9,
+   ASK, 0, 0, 0, 0, 1, 1100, 4, 1, 1, 5000, 8, 2},
+  {"partial execute at overflow level", EXECUTE, 3, ASK, 7, 0, 3, 10,
+   ASK, 0, 0, 0, 0, 1, 1100, 4, 1, 1, 5000, 5, 2},
+  {"delete at overflow level", DELETE, 3, ASK, 7, 0, 0, 11,
+   ASK, 0, 0, 0, 0, 1, 1100, 4, 1, 1, 5000, 1, 1},
+  {"last order leaves overflow level", DELETE, 3, ASK, 8, 0, 0, 12,
+   ASK, 0, 0, 0, 0, 1, 1100, 4, 1, 1, 5000, 0, 0},
+};
+
+static const step_t bid_slide_steps[] = {
+  {"bid 1000 sets anchor -1344", ADD, 10, BID, 1, 1000, 2, 0,
+   BID, 0, 1, 1000, 2, 0, 0, 0, 1, 0},
+  {"bid -2700", ADD, 10, BID, 2, -2700, 3, 1,
+   BID, 0, 1, 1000, 2, 0, 0, 0, 1, 1, -2700, 3, 1},
+  {"bid -2740", ADD, 10, BID, 3, -2740, 4, 2,
+   BID, 0, 1, 1000, 2, 0, 0, 0, 1, 1, -2740, 4, 1},
+  {"bid 1100 above the guard band", ADD, 10, BID, 4, 1100, 1, 3,
+   BID, 0, 1, 1100, 1, 0, 0, 0, 1, 0},
+  {"delete bid 1100", DELETE, 10, BID, 4, 0, 0, 4,
+   BID, 0, 1, 1000, 2, 0, 0, 0, 1, 1, 1100, 0, 0},
+  {"delete bid 1000, window empty", DELETE, 10, BID, 1, 0, 0, 5,
+   BID, 0, 1, -2700, 3, 0, 0, 0, 1, 1, 1000, 0, 0},
+};
+
+static const step_t band_steps[] = {
+  {"book 11 ask 1000", ADD, 11, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"touch at A + 256 stays", ADD, 11, ASK, 2, 896, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 896, 1, 1, 0},
+  {"touch at A + 255 slides", ADD, 11, ASK, 3, 895, 1, 2,
+   ASK, 0, 0, 0, 0, 1, 895, 1, 1, 0},
+  {"book 12 ask 1000", ADD, 12, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"book 12 ask 1151", ADD, 12, ASK, 2, 1151, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 1, 1151, 1, 1},
+  {"book 12 ask 1152", ADD, 12, ASK, 3, 1152, 1, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 1, 1152, 1, 1},
+  {"touch at A + 511 stays", DELETE, 12, ASK, 1, 0, 0, 3,
+   ASK, 0, 0, 0, 0, 1, 1151, 1, 1, 1, 1000, 0, 0},
+  {"touch at A + 512 slides", DELETE, 12, ASK, 2, 0, 0, 4,
+   ASK, 0, 0, 0, 0, 1, 1152, 1, 1, 1, 1151, 0, 0},
+};
+
+static const step_t transient_steps[] = {
+  {"book 13 ask 1000", ADD, 13, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"lone order modified beyond the window", MODIFY, 13, ASK, 1, 5000, 2, 1,
+   ASK, 0, 0, 0, 0, 1, 5000, 2, 1, 1, 1000, 0, 0},
+};
+
+static void check_anchor(int book, int side, long long want, const char *name)
+{
+  long long anchor = 0;
+  int       valid  = sdw_model_anchor(book, side, &anchor);
+  char      text[128];
+
+  snprintf(text, sizeof(text), "book %d side %d anchor %lld (valid %d), expected %lld", book, side, anchor, valid,
+           want);
+  check(valid && anchor == want, name, text);
+}
+
+static void check_overflow(int occupancy, int high_water, unsigned slides, const char *name)
+{
+  char text[160];
+
+  snprintf(text, sizeof(text), "occupancy %d high %d slides %u OVF_LEVEL 0x%08x CNT_SLIDE %u, expected %d %d %u",
+           sdw_model_ovf_occupancy(), sdw_model_ovf_high_water(), sdw_model_slides(), sdw_model_counter(SDW_OVF_LEVEL),
+           sdw_model_counter(SDW_CNT_SLIDE), occupancy, high_water, slides);
+  check(sdw_model_ovf_occupancy() == occupancy && sdw_model_ovf_high_water() == high_water &&
+        sdw_model_slides() == slides &&
+        sdw_model_counter(SDW_OVF_LEVEL) == ((unsigned)occupancy | ((unsigned)high_water << 16)) &&
+        sdw_model_counter(SDW_CNT_SLIDE) == slides,
+        name, text);
+}
+
+static void check_level(int book, int side, int index, int want_price, unsigned want_qty, unsigned want_count,
+                        const char *name)
+{
+  int      price;
+  unsigned qty;
+  unsigned count;
+  char     text[128];
+
+  sdw_model_level(book, side, index, &price, &qty, &count);
+  snprintf(text, sizeof(text), "book %d side %d level %d is %d/%u/%u, expected %d/%u/%u", book, side, index, price, qty,
+           count, want_price, want_qty, want_count);
+  check(price == want_price && qty == want_qty && count == want_count, name, text);
+}
+
+static void test_slide(void)
+{
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+
+  /* Better-price slide spills 4700, 4720 and 4735 */
+  run_steps(slide_steps, 5);
+  check_anchor(3, ASK, 640, "anchor before slide");
+  check_overflow(0, 0, 0, "no overflow yet");
+  run_steps(slide_steps + 5, 1);
+  check_anchor(3, ASK, 512, "anchor after better slide");
+  check_overflow(3, 3, 1, "three levels spilled");
+  check(sdw_model_ovf_levels(3, ASK) == 3 && sdw_model_level_count(3, ASK) == 6, "spilled levels kept",
+        "book 3 ask should hold 6 levels, 3 in overflow");
+  check_level(3, ASK, 5, 4735, 3, 1, "deepest level kept");
+
+  /* Worse-price slide brings them back */
+  run_steps(slide_steps + 6, 1);
+  check_overflow(3, 3, 1, "touch inside band, no slide");
+  run_steps(slide_steps + 7, 1);
+  check_anchor(3, ASK, 768, "anchor after worse slide");
+  check_overflow(0, 3, 2, "three levels restored");
+
+  /* Level beyond the window */
+  run_steps(slide_steps + 8, 1);
+  check_overflow(1, 3, 2, "deep add");
+  run_steps(slide_steps + 9, 3);
+  check_overflow(1, 3, 2, "overflow level updated");
+  check_level(3, ASK, 4, 5000, 1, 1, "overflow level after updates");
+  run_steps(slide_steps + 12, 1);
+  check_overflow(0, 3, 2, "overflow level removed");
+
+  /* Bid keys, and a window left empty */
+  run_steps(bid_slide_steps, 4);
+  check_anchor(10, BID, -1472, "bid anchor after better slide");
+  check_overflow(2, 3, 3, "two bid levels spilled");
+  run_steps(bid_slide_steps + 4, 2);
+  check_anchor(10, BID, 2368, "bid anchor at first overflow level");
+  check_overflow(0, 3, 4, "bid levels restored");
+
+  /* Guard band edges */
+  run_steps(band_steps, 2);
+  check_anchor(11, ASK, 640, "A + 256 in band");
+  run_steps(band_steps + 2, 1);
+  check_anchor(11, ASK, 512, "A + 255 slid");
+  run_steps(band_steps + 3, 4);
+  check_anchor(12, ASK, 640, "A + 511 in band");
+  run_steps(band_steps + 7, 1);
+  check_anchor(12, ASK, 832, "A + 512 slid");
+  check_overflow(0, 3, 6, "two edge slides");
+
+  check(sdw_model_err_status() == 0, "slides raise no error", "ERR_STATUS should be 0");
+  check(sdw_model_audit() == 0, "slide audit", "model audit reported faults");
+
+  /* An entry taken and freed within one event leaves the high water alone */
+  sdw_model_reset();
+  run_steps(transient_steps, 2);
+  check_anchor(13, ASK, 4672, "lone order moved beyond the window");
+  check_overflow(0, 0, 1, "transient entry");
+}
+
+/* -----------------------------------------------------------------------------
+ * Overflow store full
+ * -------------------------------------------------------------------------- */
+static const step_t fill_book5_steps[] = {
+  {"book 5 ask 1000", ADD, 5, ASK, 1, 1000, 5, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 0},
+  {"book 5 ask 4700", ADD, 5, ASK, 2, 4700, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 1, 1},
+  {"book 5 ask 4720", ADD, 5, ASK, 3, 4720, 2, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 2, 1},
+  {"book 5 ask 4735", ADD, 5, ASK, 4, 4735, 3, 3,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4735, 3, 1},
+  {"slide finds two entries for three levels", ADD, 5, ASK, 5, 890, 2, 4,
+   ASK, STALE, 0, 0, 0, 1, 890, 2, 1, 0},
+  {"book 5 stale", ADD, 5, ASK, 6, 1000, 1, 5,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
+};
+
+static const step_t full_steps[] = {
+  {"book 6 ask 1000", ADD, 6, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"deep add with the store full", ADD, 6, ASK, 2, 6000, 9, 1,
+   ASK, STALE, 0, 0, 0, 1, 1000, 1, 1, 1, 6000, 0, 0},
+  {"existing overflow level with the store full", ADD, 4, ASK, 300, 5000, 2, 255,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 1, 5000, 3, 2},
+  {"delete frees one entry", DELETE, 4, ASK, 3, 0, 0, 256,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 1, 5001, 0, 0},
+  {"book 7 ask 1000", ADD, 7, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"book 7 takes the free entry", ADD, 7, ASK, 2, 7000, 4, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 1, 7000, 4, 1},
+  {"deep modify frees before it takes", MODIFY, 7, ASK, 2, 7100, 4, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 2, 7000, 0, 0, 7100, 4, 1},
+  {"book 8 ask 1000", ADD, 8, ASK, 1, 1000, 1, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 1, 1, 0},
+  {"modify of a lone order needs an entry first", MODIFY, 8, ASK, 1, 5000, 1, 1,
+   ASK, STALE, 0, 0, 0, 0, 0, 0, 0, 2, 1000, 0, 0, 5000, 0, 0},
+  {"clear 4", CLEAR, 4, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"clear 5", CLEAR, 5, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"clear 6", CLEAR, 6, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"clear 7", CLEAR, 7, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"clear 8", CLEAR, 8, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+};
+
+static void test_ovf_full(void)
+{
+  step_t    step;
+  int       index;
+  long long anchor;
+
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+
+  /* Book 4 takes 254 entries */
+  memset(&step, 0, sizeof(step));
+  step.name       = "book 4 ask 1000";
+  step.type       = ADD;
+  step.book       = 4;
+  step.side       = ASK;
+  step.id         = 1;
+  step.price      = 1000;
+  step.qty        = 1;
+  step.event_side = ASK;
+  step.ask_valid  = 1;
+  step.ask_price  = 1000;
+  step.ask_qty    = 1;
+  step.best_count = 1;
+  run_step(&step);
+  for (index = 0; index < 254; index++) {
+    step.name   = "book 4 deep add";
+    step.id     = 2 + (uint64_t)index;
+    step.price  = 5000 + index;
+    step.seq    = 1 + (uint32_t)index;
+    step.levels = 1;
+    step.price0 = step.price;
+    step.qty0   = 1;
+    step.count0 = 1;
+    run_step(&step);
+  }
+  check_overflow(254, 254, 0, "254 entries in use");
+
+  /* Slide spills 4735 and 4720, and 4700 is lost */
+  run_steps(fill_book5_steps, 5);
+  check_overflow(256, 256, 1, "store full after slide");
+  check(sdw_model_err_count(8) == 1 && sdw_model_stale(5), "slide raises ERR_OVF_FULL",
+        "ERR_OVF_FULL should count 1 and book 5 be stale");
+  check(sdw_model_level_count(5, ASK) == 4 && sdw_model_ovf_levels(5, ASK) == 2, "book 5 levels",
+        "book 5 ask should hold 4 levels, 2 in overflow");
+  check_level(5, ASK, 0, 890, 2, 1, "book 5 level 0");
+  check_level(5, ASK, 1, 1000, 5, 1, "book 5 level 1");
+  check_level(5, ASK, 2, 4720, 2, 1, "book 5 keeps 4720");
+  check_level(5, ASK, 3, 4735, 3, 1, "book 5 keeps 4735");
+  check_anchor(5, ASK, 512, "stale book slid");
+  run_steps(fill_book5_steps + 5, 1);
+
+  /* Deep add finds no entry, others still work */
+  run_steps(full_steps, 2);
+  check(sdw_model_err_count(8) == 2 && sdw_model_level_count(6, ASK) == 1, "deep add lost",
+        "ERR_OVF_FULL should count 2 and book 6 hold one level");
+  check(sdw_model_counter(0x00C) == 0x60 && sdw_model_err_status() == 0x100, "only the two books stale",
+        "STALE should be 0x60 and ERR_STATUS 0x100");
+  run_steps(full_steps + 2, 5);
+  check_overflow(256, 256, 1, "store full again");
+  check(sdw_model_err_count(8) == 2 && !sdw_model_stale(4) && !sdw_model_stale(7), "no error for book 4 or 7",
+        "books 4 and 7 should stay valid");
+
+  /* The new key is deeper than the window it was checked against, although the slide would take it back */
+  run_steps(full_steps + 7, 2);
+  check(sdw_model_err_count(8) == 3 && sdw_model_level_count(8, ASK) == 0 && !sdw_model_anchor(8, ASK, &anchor),
+        "lone order lost", "ERR_OVF_FULL should count 3 and book 8 ask be empty");
+  check(sdw_model_counter(0x048) == 266 && sdw_model_counter(0x04C) == 2, "losing events count as applied",
+        "CNT_ADD should be 266 and CNT_MODIFY 2");
+
+  /* Clears free the book's own entries */
+  run_steps(full_steps + 9, 1);
+  check_overflow(3, 256, 1, "clear 4 frees 253 entries");
+  run_steps(full_steps + 10, 1);
+  check_overflow(1, 256, 1, "clear 5 frees 2 entries");
+  check(!sdw_model_anchor(5, ASK, &anchor), "clear drops anchor", "book 5 should have no ask anchor");
+  run_steps(full_steps + 11, 3);
+  check_overflow(0, 256, 1, "store empty");
+  check(sdw_model_counter(0x00C) == 0, "no book stale", "STALE should be 0");
+  check(sdw_model_audit() == 0, "overflow audit", "model audit reported faults");
+
+  sdw_model_counter_clear();
+  check(sdw_model_counter(SDW_CNT_SLIDE) == 0 && sdw_model_counter(SDW_OVF_LEVEL) == 0x01000000u,
+        "COUNTER_CLEAR keeps high water", "CNT_SLIDE should be 0 and OVF_LEVEL 0x01000000");
+
+  /* Planned registers read 0 with sliding off */
+  sdw_model_set_sliding(0);
+  check(sdw_model_counter(SDW_OVF_LEVEL) == 0 && sdw_model_counter(SDW_CNT_SLIDE) == 0, "planned registers",
+        "OVF_LEVEL and CNT_SLIDE should read 0 with sliding off");
+  sdw_model_reset();
+}
+
+/* -----------------------------------------------------------------------------
+ * Epoch reuse
+ * -------------------------------------------------------------------------- */
+static void test_epoch_reuse(void)
+{
+  const uint64_t base = 0x0000123456000000ull;
+  int            clear;
+
+  /* Eight ways and 16 stash entries, then 16 clears bring epoch 0 back */
+  sdw_model_reset();
+  add_run(9, base, 0, 23, 500, 0, 0, -1);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "stash full of book 9", "STASH_LEVEL should be 0x00100010");
+  for (clear = 0; clear < 16; clear++)
+    simple_step("clear 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  check(sdw_model_epoch(9) == 0, "epoch wrapped", "book 9 should be back at epoch 0");
+  check(sdw_model_counter(0x02C) == 0x00100000u, "old entries stay free", "STASH_LEVEL should be 0x00100000");
+
+  /* The same IDs fit again, and the 25th finds the stash full */
+  add_run(9, base, 0, 24, 500, 100, 0, 24);
+  check(sdw_model_err_count(7) == 1, "stash full after reuse", "ERR_STASH_FULL should count 1");
+  check(sdw_model_audit() == 0, "epoch reuse audit", "model audit reported faults");
+}
+
+/* -----------------------------------------------------------------------------
+ * Consumer book
+ * -------------------------------------------------------------------------- */
+static void top_beat(svBitVecVal *beat, int type, int side, int book, unsigned best_count, uint32_t seq, int bid_valid,
+                     int32_t bid_price, uint32_t bid_qty, int ask_valid, int32_t ask_price, uint32_t ask_qty)
+{
+  memset(beat, 0, 8 * sizeof(svBitVecVal));
+  put_field(beat, 0, 3, 1);
+  put_field(beat, 3, 3, (uint64_t)type);
+  put_field(beat, 6, 1, (uint64_t)side);
+  put_field(beat, 7, 4, (uint64_t)book);
+  put_field(beat, 14, 1, (uint64_t)bid_valid);
+  put_field(beat, 15, 1, (uint64_t)ask_valid);
+  put_field(beat, 16, 16, best_count);
+  put_field(beat, 32, 32, seq);
+  put_field(beat, 128, 32, (uint32_t)bid_price);
+  put_field(beat, 160, 32, bid_qty);
+  put_field(beat, 192, 32, (uint32_t)ask_price);
+  put_field(beat, 224, 32, ask_qty);
+}
+
+static void delta_beat(svBitVecVal *beat, int levels, int side, int book, uint32_t seq, int32_t price0, uint32_t qty0,
+                       unsigned count0, int32_t price1, uint32_t qty1, unsigned count1)
+{
+  memset(beat, 0, 8 * sizeof(svBitVecVal));
+  put_field(beat, 0, 3, 2);
+  put_field(beat, 3, 2, (uint64_t)levels);
+  put_field(beat, 5, 1, (uint64_t)side);
+  put_field(beat, 6, 4, (uint64_t)book);
+  put_field(beat, 32, 32, seq);
+  put_field(beat, 64, 32, (uint32_t)price0);
+  put_field(beat, 96, 32, qty0);
+  put_field(beat, 128, 16, count0);
+  put_field(beat, 160, 32, (uint32_t)price1);
+  put_field(beat, 192, 32, qty1);
+  put_field(beat, 224, 16, count1);
+}
+
+static void mark_beat(svBitVecVal *beat, int kind, int book, uint32_t seq, unsigned bid_levels, unsigned ask_levels)
+{
+  memset(beat, 0, 8 * sizeof(svBitVecVal));
+  put_field(beat, 0, 3, (uint64_t)kind);
+  put_field(beat, 7, 4, (uint64_t)book);
+  put_field(beat, 32, 32, seq);
+  if (kind == 5) {
+    put_field(beat, 96, 16, bid_levels);
+    put_field(beat, 112, 16, ask_levels);
+  }
+}
+
+static void level_beat(svBitVecVal *beat, int side, int book, unsigned count, int32_t price, uint32_t qty,
+                       unsigned index)
+{
+  memset(beat, 0, 8 * sizeof(svBitVecVal));
+  put_field(beat, 0, 3, 4);
+  put_field(beat, 6, 1, (uint64_t)side);
+  put_field(beat, 7, 4, (uint64_t)book);
+  put_field(beat, 16, 16, count);
+  put_field(beat, 32, 32, (uint32_t)price);
+  put_field(beat, 64, 32, qty);
+  put_field(beat, 96, 16, index);
+}
+
+static void consumer_expect(const char *name, const svBitVecVal *beat, int want)
+{
+  char text[96];
+  int  got = sdw_consumer_apply(beat);
+
+  snprintf(text, sizeof(text), "returned %d, expected %d", got, want);
+  check(got == want, name, text);
+}
+
+static void consumer_check(const char *name, int book, int side, int price, int want, unsigned want_qty,
+                           unsigned want_count)
+{
+  unsigned qty;
+  unsigned count;
+  int      got = sdw_consumer_level(book, side, price, &qty, &count);
+  char     text[128];
+
+  snprintf(text, sizeof(text), "book %d side %d price %d: %d %u/%u, expected %d %u/%u", book, side, price, got, qty,
+           count, want, want_qty, want_count);
+  check(got == want && qty == want_qty && count == want_count, name, text);
+}
+
+static void test_consumer_record(void)
+{
+  svBitVecVal beat[8];
+
+  sdw_consumer_reset();
+
+  /* Two-beat record */
+  top_beat(beat, ADD, BID, 1, 2, 10, 1, 1000, 7, 1, 1002, 4);
+  consumer_expect("top beat", beat, SDW_BEAT_OK);
+  consumer_check("event side best", 1, BID, 1000, SDW_LEVEL_PRESENT, 7, 2);
+  consumer_check("other side has no count", 1, ASK, 1002, SDW_LEVEL_NO_COUNT, 4, 0);
+  delta_beat(beat, 2, BID, 1, 10, 999, 5, 1, 998, 0, 0);
+  consumer_expect("delta beat", beat, SDW_BEAT_OK);
+  consumer_check("delta sets level", 1, BID, 999, SDW_LEVEL_PRESENT, 5, 1);
+  consumer_check("delta removes level", 1, BID, 998, SDW_LEVEL_ABSENT, 0, 0);
+
+  /* Malformed beats */
+  consumer_expect("delta without its top beat", beat, SDW_BEAT_BAD_ORDER);
+  top_beat(beat, MODIFY, BID, 1, 2, 11, 1, 1000, 7, 1, 1002, 4);
+  consumer_expect("top beat 11", beat, SDW_BEAT_OK);
+  delta_beat(beat, 1, BID, 1, 12, 997, 1, 1, 0, 0, 0);
+  consumer_expect("delta of another sequence", beat, SDW_BEAT_BAD_ORDER);
+  consumer_check("rejected delta changes nothing", 1, BID, 997, SDW_LEVEL_ABSENT, 0, 0);
+  top_beat(beat, MODIFY, BID, 1, 2, 12, 1, 1000, 7, 1, 1002, 4);
+  consumer_expect("top beat 12", beat, SDW_BEAT_OK);
+  delta_beat(beat, 1, BID, 1, 12, 997, 1, 1, 0, 0, 0);
+  put_field(beat, 20, 1, 1);
+  consumer_expect("delta reserved bit", beat, SDW_BEAT_BAD_RESERVED);
+  delta_beat(beat, 3, BID, 1, 12, 997, 1, 1, 0, 0, 0);
+  consumer_expect("delta of three levels", beat, SDW_BEAT_BAD_FIELD);
+  delta_beat(beat, 1, BID, 1, 12, 997, 4, 0, 0, 0, 0);
+  consumer_expect("gone level with quantity", beat, SDW_BEAT_BAD_FIELD);
+  top_beat(beat, ADD, BID, 1, 0, 13, 1, 1000, 7, 0, 0, 0);
+  consumer_expect("valid best with count 0", beat, SDW_BEAT_BAD_FIELD);
+  top_beat(beat, ADD, ASK, 1, 0, 13, 1, 1000, 7, 0, 55, 0);
+  consumer_expect("invalid side with a price", beat, SDW_BEAT_BAD_FIELD);
+  memset(beat, 0, sizeof(beat));
+  beat[0] = 6;
+  consumer_expect("kind 6", beat, SDW_BEAT_BAD_KIND);
+
+  /* Other-side count is kept */
+  top_beat(beat, EXECUTE, ASK, 1, 1, 13, 1, 1000, 7, 1, 1002, 3);
+  consumer_expect("ask event", beat, SDW_BEAT_OK);
+  consumer_check("ask count now known", 1, ASK, 1002, SDW_LEVEL_PRESENT, 3, 1);
+  consumer_check("bid count kept", 1, BID, 1000, SDW_LEVEL_PRESENT, 7, 2);
+
+  /* Clear empties the book */
+  top_beat(beat, CLEAR, BID, 1, 0, 0, 0, 0, 0, 0, 0, 0);
+  consumer_expect("clear", beat, SDW_BEAT_OK);
+  consumer_check("cleared bid", 1, BID, 1000, SDW_LEVEL_ABSENT, 0, 0);
+  consumer_check("cleared ask", 1, ASK, 1002, SDW_LEVEL_ABSENT, 0, 0);
+}
+
+static void test_consumer_snapshot(void)
+{
+  svBitVecVal beat[8];
+
+  sdw_consumer_reset();
+  top_beat(beat, ADD, BID, 2, 1, 41, 1, 500, 3, 1, 505, 9);
+  consumer_expect("event before the walk", beat, SDW_BEAT_OK);
+
+  mark_beat(beat, 3, 2, 40, 0, 0);
+  consumer_expect("begin with an old sequence", beat, SDW_BEAT_BAD_FIELD);
+  mark_beat(beat, 3, 2, 41, 0, 0);
+  consumer_expect("begin", beat, SDW_BEAT_OK);
+  consumer_expect("second begin", beat, SDW_BEAT_BAD_ORDER);
+  level_beat(beat, BID, 2, 1, 500, 3, 0);
+  consumer_expect("bid 0", beat, SDW_BEAT_OK);
+  level_beat(beat, BID, 2, 2, 498, 6, 1);
+  consumer_expect("bid 1", beat, SDW_BEAT_OK);
+
+  /* Event record inside the walk */
+  top_beat(beat, ADD, ASK, 2, 1, 42, 1, 500, 3, 1, 504, 1);
+  consumer_expect("event in the walk", beat, SDW_BEAT_OK);
+  level_beat(beat, ASK, 2, 1, 504, 1, 0);
+  consumer_expect("ask 0", beat, SDW_BEAT_OK);
+  consumer_check("ask 505 before its record", 2, ASK, 505, SDW_LEVEL_NO_COUNT, 9, 0);
+  level_beat(beat, ASK, 2, 4, 505, 9, 1);
+  consumer_expect("ask 1", beat, SDW_BEAT_OK);
+  consumer_check("ask 505 from the walk", 2, ASK, 505, SDW_LEVEL_PRESENT, 9, 4);
+
+  /* Walk rules */
+  level_beat(beat, ASK, 2, 4, 505, 9, 2);
+  consumer_expect("repeated price", beat, SDW_BEAT_BAD_ORDER);
+  level_beat(beat, BID, 2, 1, 490, 1, 2);
+  consumer_expect("bid after ask", beat, SDW_BEAT_BAD_ORDER);
+  level_beat(beat, ASK, 2, 1, 510, 1, 5);
+  consumer_expect("index skips", beat, SDW_BEAT_BAD_FIELD);
+  level_beat(beat, ASK, 3, 1, 510, 1, 2);
+  consumer_expect("level of another book", beat, SDW_BEAT_BAD_ORDER);
+  level_beat(beat, ASK, 2, 0, 510, 1, 2);
+  consumer_expect("level with count 0", beat, SDW_BEAT_BAD_FIELD);
+  mark_beat(beat, 5, 2, 42, 2, 1);
+  consumer_expect("end with wrong ask levels", beat, SDW_BEAT_BAD_FIELD);
+  mark_beat(beat, 5, 2, 42, 2, 2);
+  put_field(beat, 200, 1, 1);
+  consumer_expect("end reserved bit", beat, SDW_BEAT_BAD_RESERVED);
+  mark_beat(beat, 5, 2, 42, 2, 2);
+  consumer_expect("end", beat, SDW_BEAT_OK);
+  consumer_expect("end without begin", beat, SDW_BEAT_BAD_ORDER);
+
+  consumer_check("bid 500", 2, BID, 500, SDW_LEVEL_PRESENT, 3, 1);
+  consumer_check("bid 498", 2, BID, 498, SDW_LEVEL_PRESENT, 6, 2);
+  consumer_check("ask 504", 2, ASK, 504, SDW_LEVEL_PRESENT, 1, 1);
+  consumer_check("ask 505", 2, ASK, 505, SDW_LEVEL_PRESENT, 9, 4);
+}
+
+/* A consumer that joins late holds a book without counts until a walk */
+static void test_consumer_model(void)
+{
+  static const step_t steps[] = {
+    {"late ask", ADD, 3, ASK, 1, 1005, 9, 0,
+     ASK, 0, 0, 0, 0, 1, 1005, 9, 1, 0},
+    {"second ask order", ADD, 3, ASK, 2, 1005, 1, 1,
+     ASK, 0, 0, 0, 0, 1, 1005, 10, 2, 0},
+    {"bid seen by consumer", ADD, 3, BID, 3, 1000, 3, 2,
+     BID, 0, 1, 1000, 3, 1, 1005, 10, 1, 0},
+    {"bid behind", ADD, 3, BID, 4, 998, 2, 3,
+     BID, 0, 1, 1000, 3, 1, 1005, 10, 1, 1, 998, 2, 1},
+  };
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  int         index;
+  int         side;
+  int         status = SDW_BEAT_OK;
+
+  sdw_model_reset();
+  sdw_consumer_reset();
+  run_steps(steps, 2);
+  for (index = 2; index < 4; index++) {
+    make_beat(beat, steps[index].type, 3, steps[index].side, steps[index].id, steps[index].price, steps[index].qty,
+              steps[index].seq, 5);
+    if (sdw_model_apply(beat, record[0], record[1]) == 2)
+      status |= sdw_consumer_apply(record[0]) | sdw_consumer_apply(record[1]);
+    else
+      status |= sdw_consumer_apply(record[0]);
+  }
+  check(status == SDW_BEAT_OK, "model records accepted", "the consumer rejected a model record");
+  consumer_check("ask without count", 3, ASK, 1005, SDW_LEVEL_NO_COUNT, 10, 0);
+  check(!sdw_consumer_equals_model(3), "book without counts differs", "a level without count must not match");
+
+  /* Walk from the model's quiesced book */
+  mark_beat(beat, 3, 3, 3, 0, 0);
+  status = sdw_consumer_apply(beat);
+  for (side = 0; side < 2; side++)
+    for (index = 0; index < sdw_model_level_count(3, side); index++) {
+      int      price;
+      unsigned qty;
+      unsigned count;
+
+      sdw_model_level(3, side, index, &price, &qty, &count);
+      level_beat(beat, side, 3, count, price, qty, (unsigned)index);
+      status |= sdw_consumer_apply(beat);
+    }
+  mark_beat(beat, 5, 3, 3, 2, 1);
+  status |= sdw_consumer_apply(beat);
+  check(status == SDW_BEAT_OK, "walk accepted", "the consumer rejected the walk");
+  consumer_check("ask count from walk", 3, ASK, 1005, SDW_LEVEL_PRESENT, 10, 2);
+  check(sdw_consumer_equals_model(3), "book equals model after walk", "consumer book should equal the model");
+
+  /* One level off */
+  top_beat(beat, ADD, BID, 3, 1, 4, 1, 1000, 4, 1, 1005, 10);
+  sdw_consumer_apply(beat);
+  check(!sdw_consumer_equals_model(3), "changed level differs", "a changed quantity must not match");
+}
+
+/* -----------------------------------------------------------------------------
+ * Sliding, overflow and recovery flows
+ * -------------------------------------------------------------------------- */
+#define SAVE_LEVELS 8192
+
+typedef struct {
+  long book_events[16];
+  long stale_faults;
+  long guard_faults;
+  long replays;
+  long replay_faults;
+  long clears[16];
+  int  min_clear_orders;
+  long move_worse;
+  long move_better;
+} sweep_t;
+
+typedef struct {
+  int      size[2];
+  int      price[2][SAVE_LEVELS];
+  unsigned qty[2][SAVE_LEVELS];
+  unsigned count[2][SAVE_LEVELS];
+} saved_book_t;
+
+static saved_book_t saved;
+
+static int book_orders(int book)
+{
+  int      side;
+  int      index;
+  int      price;
+  unsigned qty;
+  unsigned count;
+  int      total = 0;
+
+  for (side = 0; side < 2; side++)
+    for (index = 0; index < sdw_model_level_count(book, side); index++) {
+      sdw_model_level(book, side, index, &price, &qty, &count);
+      total += (int)count;
+    }
+  return total;
+}
+
+static void save_book(int book)
+{
+  int side;
+  int index;
+
+  for (side = 0; side < 2; side++) {
+    saved.size[side] = sdw_model_level_count(book, side);
+    for (index = 0; index < saved.size[side] && index < SAVE_LEVELS; index++)
+      sdw_model_level(book, side, index, &saved.price[side][index], &saved.qty[side][index],
+                      &saved.count[side][index]);
+  }
+}
+
+static int same_book(int book)
+{
+  int      side;
+  int      index;
+  int      price;
+  unsigned qty;
+  unsigned count;
+
+  for (side = 0; side < 2; side++) {
+    if (sdw_model_level_count(book, side) != saved.size[side])
+      return 0;
+    for (index = 0; index < saved.size[side] && index < SAVE_LEVELS; index++) {
+      sdw_model_level(book, side, index, &price, &qty, &count);
+      if (price != saved.price[side][index] || qty != saved.qty[side][index] || count != saved.count[side][index])
+        return 0;
+    }
+  }
+  return 1;
+}
+
+static int touch_key(int book, int side, long long *key)
+{
+  int      price;
+  unsigned qty;
+  unsigned count;
+
+  if (sdw_model_level_count(book, side) == 0)
+    return 0;
+  sdw_model_level(book, side, 0, &price, &qty, &count);
+  *key = side ? price : -(long long)price;
+  return 1;
+}
+
+/* Every event: stale bits, guard band, touch jumps, and the book after each replay */
+static void sweep(unsigned seed, int profile, long events, sweep_t *result)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  long        index;
+  int         pending = -1;
+
+  memset(result, 0, sizeof(*result));
+  result->min_clear_orders = 1 << 30;
+  sdw_model_reset();
+  sdw_gen_init(seed, profile);
+
+  for (index = 0; index < events; index++) {
+    unsigned  stale_before = sdw_model_counter(0x00C);
+    unsigned  stale_after;
+    int       book;
+    int       side;
+    long long before[2];
+    int       had[2];
+
+    sdw_gen_next(beat);
+    book = (int)get_field(beat, 8, 4);
+    for (side = 0; side < 2; side++)
+      had[side] = touch_key(book, side, &before[side]);
+    if (get_field(beat, 0, 3) == CLEAR) {
+      result->clears[book]++;
+      if (book_orders(book) < result->min_clear_orders)
+        result->min_clear_orders = book_orders(book);
+      save_book(book);
+      pending = book;
+    }
+
+    sdw_model_apply(beat, record[0], record[1]);
+    result->book_events[book]++;
+
+    /* Only the event's own book may turn stale */
+    stale_after = sdw_model_counter(0x00C);
+    result->stale_faults += (stale_after & ~stale_before & ~(1u << book)) != 0;
+
+    for (side = 0; side < 2; side++) {
+      long long after;
+      long long anchor;
+
+      if (!touch_key(book, side, &after))
+        continue;
+      if (sdw_model_sliding() && sdw_model_anchor(book, side, &anchor))
+        result->guard_faults += after < anchor + 256 || after > anchor + 511;
+      result->move_worse += had[side] && after - before[side] == 1500;
+      result->move_better += had[side] && before[side] - after == 1500;
+    }
+
+    if (pending >= 0 && sdw_gen_replay_book() != pending) {
+      result->replays++;
+      result->replay_faults += !same_book(pending) || sdw_model_stale(pending);
+      pending = -1;
+    }
+  }
+}
+
+/* A consumer that sees every record from reset holds the model's books */
+static void consumer_follow(unsigned seed, int profile, long events, int sliding)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  long        index;
+  long        malformed = 0;
+  int         unequal   = 0;
+  int         book;
+  char        text[160];
+
+  sdw_model_set_sliding(sliding);
+  sdw_model_reset();
+  sdw_consumer_reset();
+  sdw_gen_init(seed, profile);
+  for (index = 0; index < events; index++) {
+    sdw_gen_next(beat);
+    if (sdw_model_apply(beat, record[0], record[1]) == 2)
+      malformed += (sdw_consumer_apply(record[0]) | sdw_consumer_apply(record[1])) != 0;
+    else
+      malformed += sdw_consumer_apply(record[0]) != 0;
+  }
+  for (book = 0; book < 16; book++)
+    unequal += !sdw_consumer_equals_model(book);
+
+  snprintf(text, sizeof(text), "profile %d, sliding %d: %ld malformed records, %d books differ", profile, sliding,
+           malformed, unequal);
+  check(malformed == 0 && unequal == 0, "consumer follows the model", text);
+  printf("consumer %s\n", text);
+}
+
+static void test_sliding_flows(void)
+{
+  flow_t  flow;
+  flow_t  again;
+  sweep_t run;
+  char    text[240];
+  int     index;
+  int     pass;
+  long    fewest;
+  static const unsigned move_seeds[2] = {0x13, 0x04};
+
+  /* Flows that keep the touch in band are the same with sliding on */
+  sdw_model_set_sliding(0);
+  run_flow(7, GEN_MIXED, 50000, &flow);
+  sdw_model_set_sliding(1);
+  run_flow(7, GEN_MIXED, 50000, &again);
+  snprintf(text, sizeof(text), "digests %016llx %016llx, slides %u", (unsigned long long)flow.digest,
+           (unsigned long long)again.digest, sdw_model_slides());
+  check(flow.digest == again.digest && sdw_model_slides() == 0 && sdw_model_err_status() == 0, "mixed with sliding",
+        text);
+
+  /* Limit move, both sides */
+  for (index = 0; index < 2; index++) {
+    sweep(move_seeds[index], GEN_LIMIT_MOVE, 30000, &run);
+    snprintf(text, sizeof(text), "seed 0x%x: errors 0x%x, 1,500-tick jumps %ld worse %ld better, slides %u, "
+             "high water %d, guard faults %ld", move_seeds[index], sdw_model_err_status(), run.move_worse,
+             run.move_better, sdw_model_slides(), sdw_model_ovf_high_water(), run.guard_faults);
+    check(sdw_model_err_status() == 0 && run.guard_faults == 0 && run.stale_faults == 0, "limit move clean", text);
+    check(run.move_worse >= 5 && run.move_better >= 5, "limit move jumps 1,500 ticks", text);
+    check(sdw_model_ovf_high_water() >= 20, "limit move uses overflow", text);
+    check(sdw_model_audit() == 0, "limit move audit", "model audit reported faults");
+    printf("limit move %s\n", text);
+  }
+
+  /* Random walk over all books */
+  run_flow(0x21, GEN_WALK, 1000000, &flow);
+  snprintf(text, sizeof(text), "errors 0x%x, slides %u, high water %d, guard faults %ld, max levels %d",
+           sdw_model_err_status(), sdw_model_slides(), sdw_model_ovf_high_water(), flow.guard_faults,
+           flow.max_levels);
+  check(sdw_model_err_status() == 0 && flow.guard_faults == 0, "walk clean", text);
+  check(sdw_model_slides() >= 2000, "walk crosses the band thousands of times", text);
+  check(sdw_model_ovf_high_water() > 0 && sdw_model_ovf_high_water() < 128, "walk keeps overflow low", text);
+  check(sdw_model_audit() == 0, "walk audit", "model audit reported faults");
+  printf("walk 1,000,000 events: %s\n", text);
+
+  /* Overflow fill */
+  sweep(0x35, GEN_OVF_FILL, 200000, &run);
+  snprintf(text, sizeof(text), "errors 0x%x, ERR_OVF_FULL %u, high water %d, stale faults %ld, clears %u, slides %u",
+           sdw_model_err_status(), sdw_model_err_count(8), sdw_model_ovf_high_water(), run.stale_faults,
+           sdw_model_counter(0x058), sdw_model_slides());
+  check(sdw_model_err_status() == 0x100 && sdw_model_err_count(8) >= 3 && sdw_model_ovf_high_water() == 256,
+        "overflow fill", text);
+  check(sdw_model_slides() == 0, "overflow fill takes entries only by adds", text);
+  check(run.stale_faults == 0 && run.guard_faults == 0, "overflow fill stale only its book", text);
+  check(sdw_model_audit() == 0, "overflow fill audit", "model audit reported faults");
+  printf("overflow fill: %s\n", text);
+
+  /* Recovery, without and with sliding */
+  for (pass = 0; pass < 2; pass++) {
+    sdw_model_set_sliding(pass);
+    sweep(0x47, GEN_RECOVERY, 300000, &run);
+    snprintf(text, sizeof(text), "sliding %d: errors 0x%x, replays %ld, replay faults %ld, stale faults %ld, "
+             "stale now 0x%x", pass, sdw_model_err_status(), run.replays, run.replay_faults, run.stale_faults,
+             sdw_model_counter(0x00C));
+    check(sdw_model_err_status() == 0x7E && run.replays >= 100, "recovery errors and replays", text);
+    check(run.replay_faults == 0 && run.stale_faults == 0, "replay restores the book", text);
+    check(sdw_model_audit() == 0, "recovery audit", "model audit reported faults");
+    printf("recovery %s\n", text);
+  }
+
+  consumer_follow(0x21, GEN_WALK, 200000, 1);
+  consumer_follow(0x47, GEN_RECOVERY, 100000, 0);
+  consumer_follow(11, GEN_ERRORS, 100000, 0);
+  consumer_follow(0x24, GEN_CROSSED, 100000, 0);
+
+  /* Forty clears of book 8 */
+  sdw_model_set_sliding(0);
+  sweep(0x58, GEN_MANY_CLEARS, 150000, &run);
+  fewest = run.book_events[0];
+  for (index = 1; index < 16; index++)
+    if (run.book_events[index] < fewest)
+      fewest = run.book_events[index];
+  snprintf(text, sizeof(text), "errors 0x%x, clears of book 8 %ld, fewest orders at a clear %d, replays %ld, "
+           "replay faults %ld, epoch %d, fewest events of a book %ld", sdw_model_err_status(), run.clears[8],
+           run.min_clear_orders, run.replays, run.replay_faults, sdw_model_epoch(8), fewest);
+  check(sdw_model_err_status() == 0 && run.clears[8] == 40 && run.min_clear_orders >= 20, "forty clears", text);
+  check(run.replays == 40 && run.replay_faults == 0 && sdw_model_epoch(8) == 8 && fewest > 1000,
+        "forty replays", text);
+  check(sdw_model_audit() == 0, "many clears audit", "model audit reported faults");
+  printf("many clears: %s\n", text);
+}
+
 int main(void)
 {
   test_levels();
@@ -796,6 +1655,14 @@ int main(void)
   test_stash();
   test_counters();
   test_generator();
+  test_slide();
+  test_ovf_full();
+  test_epoch_reuse();
+  test_consumer_record();
+  test_consumer_snapshot();
+  test_consumer_model();
+  test_sliding_flows();
+  sdw_model_set_sliding(0);
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
 }
