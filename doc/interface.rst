@@ -387,17 +387,35 @@ Epoch Reuse
 -----------
 
 The epoch is 4 bits, so a book's 17th clear would reuse the epoch of its first.
-A background scrubber reads every set of the order table and rewrites it with
-the ways of old epochs invalidated, using table slots that events leave free.
-For each book the scrubber records the book's epoch when each pass starts.
-Once a pass completes, no way of the book can hold an epoch older than the one
-recorded at that pass's start, *o*. A clear that would move the book's epoch
-to *o* must wait: ``s_axis_tready`` stays low and STATUS.CLEAR_WAIT is high
-until a later pass completes, during which the scrubber takes every free slot.
-Beats behind the waiting clear wait with it. A clear frees its book's stash
-entries at once, so only the sets need the scrubber. A clear waits only when its book
-has been cleared 15 times since the start of the last completed pass. Until the scrubber is built a book supports 15
-clears after reset (section 12).
+A background scrubber therefore sweeps both halves of the order table in
+parallel, using the table slots that events leave. It reads each set and
+rewrites a set that holds a way of an old epoch with that way invalidated. A
+set without such a way is only read. An event write to a set between its scrub
+read and its scrub write cancels the scrub write, because the event write
+itself invalidates old ways, and the set counts as scrubbed.
+
+For each book the scrubber records the book's epoch in the cycle a pass starts.
+Once the pass completes, that value becomes the book's oldest possible epoch
+*o*. Initialization after reset counts as a completed pass that recorded 0 for
+every book. A clear that would move its book's epoch to *o* waits at the head
+of the input: ``s_axis_tready`` is low from the second cycle of the wait, at
+most one beat is accepted behind the clear, and STATUS.CLEAR_WAIT is high. The
+wait ends when a later pass completes, and with no events starting, a pass
+takes at most 16,387 cycles. A clear waits only when its book has been cleared
+15 times since the start of the last completed pass. A clear frees its book's
+stash entries at once, so only the sets need the scrubber. SCRUB_STATUS counts
+completed scrubber passes, not initialization.
+
+The pass times measured by the order-table unit test are given in the table
+below.
+
+==============================================  ======================
+Traffic                                         Cycles per pass
+==============================================  ======================
+One event every 2 cycles, half of them writing  25,320 to 26,940
+One event every 2 cycles, every one writing     49,884 to 54,444
+No events                                       8,196 to 8,762
+==============================================  ======================
 
 Snapshot Walk
 =============
@@ -473,7 +491,7 @@ Offset    Name             Type  Description
 0x000     ID               RO    0x5344_5742
 0x004     VERSION          RO    0x0001_0000
 0x008     STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE (planned),
-                                 [2] CLEAR_WAIT (planned)
+                                 [2] CLEAR_WAIT
 0x00C     STALE            RO    [15:0] stale flag per book
 0x010     ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 7
 0x014     IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
@@ -483,7 +501,7 @@ Offset    Name             Type  Description
 0x024     SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
 0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
 0x02C     STASH_LEVEL      RO    [4:0] live entries, [20:16] high water
-0x030     SCRUB_STATUS     RO    [15:0] completed passes (planned)
+0x030     SCRUB_STATUS     RO    [15:0] completed scrubber passes
 0x034     EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
 0x038     EPOCH_HI         RO    Epochs of books 8 to 15, 4 bits each
 0x040     CNT_EVENTS       RO    Accepted input beats
@@ -528,21 +546,24 @@ Shared Resources
 The table below states the outcome where two requests can meet on one address
 or resource.
 
-===================================  ============================================
-Requests                             Outcome
-===================================  ============================================
-Two events on one order ID           The later event sees the earlier one's
-                                     table write, at any distance
-Two events on one order-table set    As above, per set
-Two events on one level              The later sees the earlier's result
-Event and refill on one book side    The refill's levels reflect every event
-                                     accepted before the refill is appended
-Clear and refill of one book         The refill is cancelled
-ERR_STATUS W1C and a new error       The bit stays set
-COUNTER_CLEAR and an increment       The counter becomes 0
-APB read and counter increment       The read returns the value before the
-                                     increment
-===================================  ============================================
+========================================  ============================================
+Requests                                  Outcome
+========================================  ============================================
+Two events on one order ID                The later event sees the earlier one's table
+                                          write, at any distance
+Two events on one order-table set         As above, per set
+Two events on one level                   The later sees the earlier's result
+Event and refill on one book side         The refill's levels reflect every event
+                                          accepted before the refill is appended
+Clear and refill of one book              The refill is cancelled
+Scrubber and event on one table half      Event first, the scrubber takes the slots
+                                          events leave
+Scrub write and event write on one set    The scrub write is cancelled
+ERR_STATUS W1C and a new error            The bit stays set
+COUNTER_CLEAR and an increment            The counter becomes 0
+APB read and counter increment            The read returns the value before the
+                                          increment
+========================================  ============================================
 
 Pipeline
 ========
@@ -612,6 +633,4 @@ section 8 says.
 
 * Anchor sliding and the overflow store (sections 5.7 and 5.8). Until they
   are built a key outside the window is an ERR_WINDOW error.
-* The epoch scrubber (section 5.10). Until it is built a book's epoch must not
-  be reused, so a book supports 15 clears after reset.
 * The snapshot walk (section 6).

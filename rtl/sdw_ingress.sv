@@ -5,26 +5,29 @@
 module sdw_ingress
   import sdw_pkg::*;
 (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic                  s_axis_tvalid,
-  output logic                  s_axis_tready,
-  input  logic [BeatW-1:0]      s_axis_tdata,
+    input  logic             s_axis_tvalid,
+    output logic             s_axis_tready,
+    input  logic [BeatW-1:0] s_axis_tdata,
 
-  input  logic                  ordtab_ingress_init_done,
-  input  logic                  egress_ingress_room,
-  output logic                  ingress_egress_start,
+    input  logic ordtab_ingress_init_done,
+    input  logic egress_ingress_room,
+    output logic ingress_egress_start,
 
-  output logic                  ingress_ordtab_valid_s0,
-  output event_t                ingress_ordtab_event_s0,
-  output epoch_t [NumBooks-1:0] ingress_epochs,
+    output logic                  ingress_ordtab_valid_s0,
+    output event_t                ingress_ordtab_event_s0,
+    output epoch_t [NumBooks-1:0] ingress_epochs,
 
-  input  stale_req_t            ordtab_ingress_stale,
-  input  stale_req_t            sched_ingress_stale,
+    input stale_req_t ordtab_ingress_stale,
+    input stale_req_t sched_ingress_stale,
 
-  output logic [NumBooks-1:0]   ingress_regs_stale,
-  output logic                  ingress_regs_accept
+    input logic [NumBooks-1:0] ordtab_ingress_clear_block,
+
+    output logic [NumBooks-1:0] ingress_regs_stale,
+    output logic                ingress_regs_accept,
+    output logic                ingress_regs_clear_wait
 );
 
   localparam int unsigned HoldEntries = 2;
@@ -84,6 +87,7 @@ module sdw_ingress
   logic        accept_q;
 
   logic        accept;
+  logic        clear_wait;
   logic        start;
   held_count_t held_after_start;
   held_count_t held_next;
@@ -93,7 +97,14 @@ module sdw_ingress
 
   assign beat_in = capture(in_beat_t'(s_axis_tdata));
   assign accept = s_axis_tvalid && ready_q;
-  assign start = (held_q != '0) && !phase_q && egress_ingress_room && ordtab_ingress_init_done;
+
+  // A clear that would reissue an epoch still in the order table waits at the
+  // head, with every beat behind it, until a scrub pass completes.
+  assign clear_wait = (held_q != '0) && (head_q.event_type == EvClear)
+      && ordtab_ingress_clear_block[head_q.book];
+
+  assign start = (held_q != '0) && !phase_q && egress_ingress_room && ordtab_ingress_init_done
+      && !clear_wait;
   assign held_after_start = held_q - held_count_t'(start);
   assign held_next = held_after_start + held_count_t'(accept);
 
@@ -108,7 +119,7 @@ module sdw_ingress
     end else begin
       ready_next = (held_next == '0);
     end
-    ready_next = ready_next && ordtab_ingress_init_done && egress_ingress_room;
+    ready_next = ready_next && ordtab_ingress_init_done && egress_ingress_room && !clear_wait;
   end
 
   assign head_load = (start && (held_q == held_count_t'(HoldEntries))) ||
@@ -137,8 +148,9 @@ module sdw_ingress
     end
   end
 
-  assign s_axis_tready       = ready_q;
-  assign ingress_regs_accept = accept_q;
+  assign s_axis_tready           = ready_q;
+  assign ingress_regs_accept     = accept_q;
+  assign ingress_regs_clear_wait = clear_wait;
 
   // ---------------------------------------------------------------------------
   // Per-book state

@@ -20,7 +20,10 @@ module sdw_ordtab
     output logic         ordtab_sched_valid_s3,
     output level_event_t ordtab_sched_event_s3,
 
-    output logic [StashIdxW:0] ordtab_regs_stash_count
+    output logic [NumBooks-1:0] ordtab_ingress_clear_block,
+
+    output logic [StashIdxW:0] ordtab_regs_stash_count,
+    output logic [       15:0] ordtab_regs_scrub_passes
 );
 
   localparam int unsigned NumHalves = 2;
@@ -126,28 +129,48 @@ module sdw_ordtab
   // ---------------------------------------------------------------------------
   // Stage S+1: RAM access
   // ---------------------------------------------------------------------------
-  logic                                      lookup_s1;
-  logic     [ NumHalves-1:0]                 ram_read;
-  logic     [ NumHalves-1:0]                 ram_write;
-  logic     [ NumHalves-1:0]                 ram_en;
-  ord_set_t [ NumHalves-1:0]                 ram_addr;
-  logic     [OrdSetBits-1:0]                 ram_wdata;
-  logic     [ NumHalves-1:0][OrdSetBits-1:0] ram_rdata;
+  logic                                          lookup_s1;
+  logic          [NumHalves-1:0]                 event_read;
+  logic          [NumHalves-1:0]                 event_write;
+  logic          [NumHalves-1:0]                 event_busy;
+  logic          [NumHalves-1:0]                 ram_read;
+  logic          [NumHalves-1:0]                 ram_write;
+  logic          [NumHalves-1:0]                 ram_en;
+  ord_set_t      [NumHalves-1:0]                 ram_addr;
+  logic          [NumHalves-1:0][OrdSetBits-1:0] ram_wdata;
+  logic          [NumHalves-1:0][OrdSetBits-1:0] ram_rdata;
+
+  logic          [NumHalves-1:0]                 scrub_read;
+  logic          [NumHalves-1:0]                 scrub_write;
+  ord_set_t      [NumHalves-1:0]                 scrub_set;
+  ord_set_data_t [NumHalves-1:0]                 scrub_wdata;
 
   assign lookup_s1 = valid_s1 && uses_table(event_s1.event_type, event_s1.drop);
-  assign ram_wdata = init_done_q ? OrdSetBits'(wbuf_data_q) : '0;
 
+  // Events first, the scrubber in the cycles they leave
   always_comb begin
     for (int h = 0; h < NumHalves; h++) begin
-      ram_read[h]  = lookup_s1;
-      ram_write[h] = !init_done_q || (wbuf_valid_q && wbuf_due_q && (wbuf_half_q == 1'(h)));
-      ram_en[h]    = ram_read[h] || ram_write[h];
+      event_read[h]  = lookup_s1;
+      event_write[h] = wbuf_valid_q && wbuf_due_q && (wbuf_half_q == 1'(h));
+      event_busy[h]  = !init_done_q || event_read[h] || event_write[h];
+      ram_read[h]    = event_read[h] || scrub_read[h];
+      ram_write[h]   = !init_done_q || event_write[h] || scrub_write[h];
+      ram_en[h]      = ram_read[h] || ram_write[h];
       if (!init_done_q) begin
         ram_addr[h] = init_set_q;
-      end else if (ram_write[h]) begin
+      end else if (event_write[h]) begin
         ram_addr[h] = wbuf_set_q;
-      end else begin
+      end else if (event_read[h]) begin
         ram_addr[h] = set_s1[h];
+      end else begin
+        ram_addr[h] = scrub_set[h];
+      end
+      if (!init_done_q) begin
+        ram_wdata[h] = '0;
+      end else if (event_write[h]) begin
+        ram_wdata[h] = OrdSetBits'(wbuf_data_q);
+      end else begin
+        ram_wdata[h] = OrdSetBits'(scrub_wdata[h]);
       end
     end
   end
@@ -161,10 +184,35 @@ module sdw_ordtab
         .en   (ram_en[h]),
         .we   (ram_write[h]),
         .addr (ram_addr[h]),
-        .wdata(ram_wdata),
+        .wdata(ram_wdata[h]),
         .rdata(ram_rdata[h])
     );
   end
+
+  // ---------------------------------------------------------------------------
+  // Epoch scrubber
+  // ---------------------------------------------------------------------------
+  // Scrub writes are not forwarded. They clear only ways that are already
+  // dead, and a dead way cannot come back to life while the pass that holds
+  // the write is open, because the clear that would reissue its epoch waits
+  // for that pass. A lookup that reads the set before or after the scrub write
+  // therefore finds the same live ways.
+  sdw_ordtab_scrub u_scrub (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ordtab_scrub_init_done    (init_done_q),
+      .ingress_ordtab_epochs     (ingress_ordtab_epochs),
+      .ordtab_scrub_busy         (event_busy),
+      .ordtab_scrub_event_write  (event_write),
+      .ordtab_scrub_event_set    (wbuf_set_q),
+      .ordtab_scrub_rdata        (ram_rdata),
+      .scrub_ordtab_read         (scrub_read),
+      .scrub_ordtab_write        (scrub_write),
+      .scrub_ordtab_set          (scrub_set),
+      .scrub_ordtab_wdata        (scrub_wdata),
+      .ordtab_ingress_clear_block(ordtab_ingress_clear_block),
+      .ordtab_regs_scrub_passes  (ordtab_regs_scrub_passes)
+  );
 
   // Forward select for the buffered write, still pending in S+2
   logic [NumHalves-1:0] forward_s1;

@@ -29,7 +29,9 @@ module sdw_regs
     input logic                          ingress_regs_accept,
     input record_report_t                egress_regs_report,
     input logic                          sched_regs_refill,
-    input logic           [ StashIdxW:0] ordtab_regs_stash_count
+    input logic           [ StashIdxW:0] ordtab_regs_stash_count,
+    input logic           [        15:0] ordtab_regs_scrub_passes,
+    input logic                          ingress_regs_clear_wait
 );
 
   // ---------------------------------------------------------------------------
@@ -272,7 +274,11 @@ module sdw_regs
     case (apb_addr_q)
       AddrId:        apb_read_data = IdValue;
       AddrVersion:   apb_read_data = VersionValue;
-      AddrStatus:    apb_read_data[0] = ordtab_ingress_init_done;
+      AddrStatus: begin
+        apb_read_data[0] = ordtab_ingress_init_done;
+        apb_read_data[2] = ingress_regs_clear_wait;
+      end
+      AddrScrubStatus: apb_read_data[15:0] = ordtab_regs_scrub_passes;
       AddrStale:     apb_read_data[NumBooks-1:0] = ingress_regs_stale;
       AddrErrStatus: apb_read_data = err_status_word;
       AddrIrqEnable: apb_read_data = irq_enable_word;
@@ -285,8 +291,8 @@ module sdw_regs
       AddrEpochHi:   apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];
 
       // Write-only and planned registers read 0
-      AddrCounterClear, AddrSnapCtrl, AddrSnapStatus, AddrOvfLevel, AddrScrubStatus,
-      AddrCntSlide, AddrCntSnapshot:
+      AddrCounterClear, AddrSnapCtrl, AddrSnapStatus, AddrOvfLevel, AddrCntSlide,
+      AddrCntSnapshot:
       apb_read_data = '0;
 
       default: apb_addr_hit = 1'b0;

@@ -8,17 +8,21 @@
 module sdw_ingress_sva
   import sdw_pkg::*;
 (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             s_axis_tvalid,
-  input logic             s_axis_tready,
-  input logic [BeatW-1:0] s_axis_tdata,
-  input logic             ordtab_ingress_init_done,
-  input logic             egress_ingress_room,
-  input logic             ingress_egress_start,
-  input logic             ingress_ordtab_valid_s0,
-  input logic             phase_q,
-  input logic [1:0]       held_q
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       s_axis_tvalid,
+    input logic                       s_axis_tready,
+    input logic        [   BeatW-1:0] s_axis_tdata,
+    input logic                       ordtab_ingress_init_done,
+    input logic                       egress_ingress_room,
+    input logic                       ingress_egress_start,
+    input logic                       ingress_ordtab_valid_s0,
+    input logic                       phase_q,
+    input logic        [         1:0] held_q,
+    input event_type_e                head_type,
+    input book_t                      head_book,
+    input logic        [NumBooks-1:0] ordtab_ingress_clear_block,
+    input logic                       ingress_regs_clear_wait
 );
 
   localparam int unsigned StartDeadline = 2;
@@ -66,6 +70,26 @@ module sdw_ingress_sva
   assert property (ingress_egress_start |-> held_q != '0);
 
   // ---------------------------------------------------------------------------
+  // Clear wait
+  // ---------------------------------------------------------------------------
+  a_wait_def :
+  assert property (ingress_regs_clear_wait == ((held_q != '0) && (head_type == EvClear)
+      && ordtab_ingress_clear_block[head_book]));
+
+  a_wait_no_start :
+  assert property (ingress_regs_clear_wait |-> !ingress_egress_start);
+
+  a_wait_not_ready :
+  assert property (ingress_regs_clear_wait |=> !s_axis_tready);
+
+  // The head stays put while it waits
+  a_wait_head_held :
+  assert property (ingress_regs_clear_wait |=> (held_q != '0) && (head_type == EvClear)
+      && (head_book == $past(
+      head_book
+  )));
+
+  // ---------------------------------------------------------------------------
   // Buffer bound
   // ---------------------------------------------------------------------------
   a_held_range :
@@ -78,8 +102,8 @@ module sdw_ingress_sva
   // Start deadline
   // ---------------------------------------------------------------------------
   // Each held beat carries its age and whether a start was refused for lack of
-  // room or initialization while it waited. An unexcused beat must start
-  // within two cycles of its acceptance.
+  // room or initialization, or held by a waiting clear. An unexcused beat must
+  // start within two cycles of its acceptance.
   typedef struct packed {
     logic [2:0] age;
     logic       excused;
@@ -92,7 +116,7 @@ module sdw_ingress_sva
 
   assign accept = s_axis_tvalid && s_axis_tready;
   assign refused = (count_q != '0) && !phase_q &&
-                   !(egress_ingress_room && ordtab_ingress_init_done);
+                   !(egress_ingress_room && ordtab_ingress_init_done && !ingress_regs_clear_wait);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,15 +167,19 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind sdw_ingress sdw_ingress_sva u_sdw_ingress_sva (
-  .clk                     (clk),
-  .rst_n                   (rst_n),
-  .s_axis_tvalid           (s_axis_tvalid),
-  .s_axis_tready           (s_axis_tready),
-  .s_axis_tdata            (s_axis_tdata),
-  .ordtab_ingress_init_done(ordtab_ingress_init_done),
-  .egress_ingress_room     (egress_ingress_room),
-  .ingress_egress_start    (ingress_egress_start),
-  .ingress_ordtab_valid_s0 (ingress_ordtab_valid_s0),
-  .phase_q                 (phase_q),
-  .held_q                  (held_q)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .s_axis_tvalid             (s_axis_tvalid),
+    .s_axis_tready             (s_axis_tready),
+    .s_axis_tdata              (s_axis_tdata),
+    .ordtab_ingress_init_done  (ordtab_ingress_init_done),
+    .egress_ingress_room       (egress_ingress_room),
+    .ingress_egress_start      (ingress_egress_start),
+    .ingress_ordtab_valid_s0   (ingress_ordtab_valid_s0),
+    .phase_q                   (phase_q),
+    .held_q                    (held_q),
+    .head_type                 (head_q.event_type),
+    .head_book                 (head_q.book),
+    .ordtab_ingress_clear_block(ordtab_ingress_clear_block),
+    .ingress_regs_clear_wait   (ingress_regs_clear_wait)
 );

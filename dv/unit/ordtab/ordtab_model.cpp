@@ -21,7 +21,12 @@ constexpr int kBooks = 16;
 constexpr int kSets = 8192;
 constexpr int kWays = 4;
 constexpr int kStash = 16;
-constexpr int kMaxClears = 15;
+constexpr int kMaxClears = 40;
+constexpr int kSetMask = kSets - 1;
+
+// Pass time with no events: two cycles per set, plus the start and settle
+// cycles and the completion cycle.
+constexpr int64_t kIdlePassMax = 2 * kSets + 3;
 constexpr uint64_t kMask33 = (uint64_t{1} << 33) - 1;
 
 enum EventType { kNone = 0, kAdd = 1, kModify = 2, kDelete = 3, kExecute = 4, kClear = 5 };
@@ -196,6 +201,10 @@ class Model {
       where_[b].clear();
       for (auto &s : stash_) {
         if (s.valid && s.book == b) s.valid = 0;
+      }
+      // A clear starts only once no way of the book can hold its new epoch
+      for (auto &s : sets_) {
+        if (s.valid && s.book == b && s.epoch == ev.epoch) s.valid = 0;
       }
       return x;
     }
@@ -428,20 +437,52 @@ bool solve_id(int book, int set0, int set1, bool use_half1, std::mt19937_64 &rng
 // -----------------------------------------------------------------------------
 // Stimulus and scoreboard
 // -----------------------------------------------------------------------------
-enum Action { kIdle = 0, kSend = 1, kReset = 2, kDone = 3 };
+enum Action { kIdle = 0, kSend = 1, kReset = 2, kDone = 3, kArmRace = 4, kRaceWait = 5 };
 
 struct Item {
   Action action = kIdle;
   Event ev;
+  int half = 0;
+  int target = 0;
 };
 
-enum Phase { kDirected, kCollide, kSameSet, kRandom, kFill, kFinished };
+enum Phase { kDirected, kCollide, kSameSet, kWrap, kRace, kRate, kRandom, kFill, kFinished };
+
+// Scrubber engine states as seen through the testbench
+enum HalfState { kHalfDone = 0, kHalfRead = 1, kHalfFresh = 2, kHalfHeld = 3 };
+
+struct ScrubView {
+  int64_t cycle = -1;
+  uint32_t block = 0;
+  int passes = 0;
+  int pointer[2] = {0, 0};
+  int state[2] = {0, 0};
+  int cancel[2] = {0, 0};
+};
+
+struct PassStats {
+  int count = 0;
+  int64_t total = 0;
+  int64_t low = 0;
+  int64_t high = 0;
+  int64_t events = 0;
+  void add(int64_t cycles, int64_t n) {
+    if (count == 0 || cycles < low) low = cycles;
+    if (count == 0 || cycles > high) high = cycles;
+    total += cycles;
+    events += n;
+    count++;
+  }
+};
 
 const char *phase_name(Phase p) {
   switch (p) {
     case kDirected: return "directed";
     case kCollide: return "stash";
     case kSameSet: return "same-set";
+    case kWrap: return "wrap";
+    case kRace: return "race";
+    case kRate: return "rate";
     case kRandom: return "random";
     case kFill: return "fill";
     default: return "end";
@@ -459,9 +500,50 @@ class Bench {
   // Next action for one even-cycle slot
   // ---------------------------------------------------------------------------
   int next(int64_t cycle, Event &out) {
-    while (script_.empty()) {
-      if (!advance()) return kDone;
+    if (aborted_) return kDone;
+    for (;;) {
+      while (script_.empty()) {
+        if (!advance()) return kDone;
+      }
+      Item &front = script_.front();
+      if (front.action == kArmRace) {
+        Item arm = front;
+        script_.pop_front();
+        arm_race(arm.half);
+        continue;
+      }
+      if (front.action == kRaceWait) {
+        int step = race_wait(front);
+        if (step == kRaceGo) {
+          script_.pop_front();
+          continue;
+        }
+        if (step == kRaceIdle) return idle_slot();
+        return send_now(cycle, race_dummy(), out);
+      }
+      break;
     }
+
+    // A blocked clear waits at the head with everything behind it
+    Item &head = script_.front();
+    if (head.action == kSend && head.ev.type == kClear && !head.ev.drop &&
+        ((view_.block >> head.ev.book) & 1)) {
+      if (wait_start_ < 0) {
+        wait_start_ = cycle;
+        waits_++;
+      } else if (cycle - wait_start_ > 3 * kIdlePassMax) {
+        fail(cycle, "clear still blocked after three idle passes");
+        aborted_ = true;
+        return kDone;
+      }
+      return idle_slot();
+    }
+    if (head.action == kSend && head.ev.type == kClear && wait_start_ >= 0) {
+      int64_t waited = cycle - wait_start_;
+      if (waited > longest_wait_) longest_wait_ = waited;
+      wait_start_ = -1;
+    }
+
     Item item = script_.front();
     script_.pop_front();
     if (item.action == kReset) {
@@ -469,16 +551,35 @@ class Bench {
       expect_.clear();
       last_cycle_ = -100;
       resets_++;
+      reset_scrub();
       return kReset;
     }
-    if (item.action == kIdle) return kIdle;
-    Event ev = finish(item.ev);
+    if (item.action == kIdle) return idle_slot();
+    return send_now(cycle, item.ev, out);
+  }
+
+  int idle_slot() {
+    pass_idle_++;
+    return kIdle;
+  }
+
+  int send_now(int64_t cycle, const Event &item_ev, Event &out) {
+    pass_events_++;
+    Event ev = finish(item_ev);
     const bool same_id = cycle == last_cycle_ + 2 && ev.book == last_ev_.book && ev.id == last_ev_.id &&
                          !ev.drop && !last_ev_.drop;
     const bool same_set = cycle == last_cycle_ + 2 && !ev.drop && last_half_ >= 0 &&
                           static_cast<int>(last_half_ == 0 ? hash0(ev.book, ev.id) : hash1(ev.book, ev.id)) == last_set_;
     Expect x = model_.apply(ev);
     x.start = cycle;
+    if (race_probe_) {
+      race_probe_ = false;
+      if (model_.written_half == race_half_ && model_.written_set == race_target_) {
+        pass();
+      } else {
+        fail(cycle, "race probe add was not placed in the target set");
+      }
+    }
     if (same_id) cover_same_id_++;
     if (same_set && !same_id && ev.type >= kAdd && ev.type <= kExecute) cover_same_set_++;
     if (model_.used_stash) cover_stash_[ev.type & 7]++;
@@ -578,6 +679,81 @@ class Bench {
     }
   }
 
+  // ---------------------------------------------------------------------------
+  // Scrubber: pass tracking and clear block
+  // ---------------------------------------------------------------------------
+  // Called once a cycle with the epochs the order table sees in that cycle.
+  // A pass starts in the cycle in which the previous one is first counted, so
+  // the epochs of that cycle become the oldest ones at its own completion.
+  void scrub_view(const ScrubView &v) {
+    if (v.passes != passes_seen_) {
+      if (v.passes != ((passes_seen_ + 1) & 0xffff)) {
+        fail(v.cycle, "scrub pass counter skipped");
+      }
+      for (int b = 0; b < kBooks; b++) {
+        oldest_[b] = pass_start_[b];
+        pass_start_[b] = model_.epoch(b);
+      }
+      if (last_pass_cycle_ >= 0) {
+        int64_t cycles = v.cycle - last_pass_cycle_;
+        if (pass_events_ == 0) {
+          idle_stats_.add(cycles, 0);
+          if (cycles <= kIdlePassMax) {
+            pass();
+          } else {
+            char text[128];
+            std::snprintf(text, sizeof(text), "idle pass took %lld cycles",
+                          static_cast<long long>(cycles));
+            fail(v.cycle, text);
+          }
+        } else if (pass_idle_ == 0 && phase_ == kRate) {
+          rate_stats_[rate_mix_].add(cycles, pass_events_);
+        }
+      }
+      passes_total_++;
+      passes_seen_ = v.passes;
+      last_pass_cycle_ = v.cycle;
+      pass_events_ = 0;
+      pass_idle_ = 0;
+    }
+    for (int h = 0; h < 2; h++) {
+      if (v.cancel[h] && !view_.cancel[h]) cancels_[phase_ == kRace ? 1 : 0]++;
+    }
+
+    // The block is registered, so it follows the previous cycle's state
+    uint32_t expect = block_next_;
+    block_next_ = 0;
+    for (int b = 0; b < kBooks; b++) {
+      if (((model_.epoch(b) + 1) & 0xf) == oldest_[b]) block_next_ |= 1u << b;
+    }
+    if (expect != v.block) {
+      block_errors_++;
+      if (block_errors_ <= 5) {
+        char text[128];
+        std::snprintf(text, sizeof(text), "clear_block %04x, expected %04x", v.block, expect);
+        fail(v.cycle, text);
+      }
+    } else if (expect != view_.block || v.cycle == 0) {
+      pass();
+    }
+    if (expect != 0) block_cycles_++;
+    view_ = v;
+  }
+
+  void reset_scrub() {
+    for (int b = 0; b < kBooks; b++) {
+      oldest_[b] = 0;
+      pass_start_[b] = 0;
+    }
+    passes_seen_ = 0;
+    block_next_ = 0;
+    last_pass_cycle_ = -1;
+    pass_events_ = 0;
+    pass_idle_ = 0;
+    wait_start_ = -1;
+    view_ = ScrubView();
+  }
+
   void check_init(int64_t cycles) {
     if (cycles >= 8192 && cycles <= 8194) {
       pass();
@@ -597,6 +773,20 @@ class Bench {
   }
 
   void pass() { passed_++; }
+
+  void report_pass(const char *name, const PassStats &st) {
+    if (st.count == 0) {
+      std::printf("ordtab: pass time %-28s none measured\n", name);
+      return;
+    }
+    double cycles = static_cast<double>(st.total) / st.count;
+    double rate = st.events > 0 ? static_cast<double>(st.total) / static_cast<double>(st.events) : 0.0;
+    std::printf("ordtab: pass time %-28s %d passes, mean %.0f, min %lld, max %lld cycles",
+                name, st.count, cycles, static_cast<long long>(st.low),
+                static_cast<long long>(st.high));
+    if (st.events > 0) std::printf(", %.2f cycles per event", rate);
+    std::printf("\n");
+  }
 
   void compare_change(const Change &got, const Change &exp, const char *name, std::string &why) {
     if (got.valid != exp.valid) {
@@ -621,6 +811,20 @@ class Bench {
     std::printf("ordtab: raised DUP_ADD %d, UNKNOWN %d, ZERO_QTY %d, OVER_EXEC %d, STASH_FULL %d\n",
                 raised_[kErrDupAdd], raised_[kErrUnknown], raised_[kErrZeroQty],
                 raised_[kErrOverExec], raised_[kErrStashFull]);
+    std::printf("ordtab: scrub passes %d, clear waits %d (longest %lld cycles), blocked cycles %lld\n",
+                passes_total_, waits_, static_cast<long long>(longest_wait_),
+                static_cast<long long>(block_cycles_));
+    std::printf("ordtab: scrub writes cancelled by an event write %d in the race phase, %d elsewhere\n",
+                cancels_[1], cancels_[0]);
+    report_pass("idle", idle_stats_);
+    report_pass("rate, half the events write", rate_stats_[0]);
+    report_pass("rate, every event writes", rate_stats_[1]);
+    if (waits_ == 0) fail(-1, "no clear was ever blocked");
+    if (cancels_[1] < kRaceRounds) fail(-1, "a directed race round did not cancel its scrub write");
+    if (idle_stats_.count == 0) fail(-1, "no idle pass was measured");
+    for (int mix = 0; mix < 2; mix++) {
+      if (rate_stats_[mix].count < 2) fail(-1, "fewer than two passes completed at full rate");
+    }
     std::printf("ordtab: %d passed, %d failed\n", passed_, failed_);
     return failed_;
   }
@@ -693,7 +897,8 @@ class Bench {
   // ---------------------------------------------------------------------------
   bool advance() {
     if (phase_ != kFinished && started_ &&
-        !(phase_ == kRandom && (random_left_ > 0 || storm_left_ > 0))) {
+        !(phase_ == kRandom && (random_left_ > 0 || storm_left_ > 0)) &&
+        !(phase_ == kRate && (rate_left_ > 0 || rate_mix_ == 0))) {
       std::printf("ordtab: phase %-8s done at %lld events, %d passed, %d failed\n",
                   phase_name(phase_), static_cast<long long>(events_), passed_, failed_);
     }
@@ -716,6 +921,34 @@ class Bench {
         build_same_set();
         return true;
       case kSameSet:
+        phase_ = kWrap;
+        reset();
+        build_wrap();
+        return true;
+      case kWrap:
+        phase_ = kRace;
+        reset();
+        build_race();
+        return true;
+      case kRace:
+        phase_ = kRate;
+        reset();
+        rate_mix_ = 0;
+        rate_left_ = kRateEvents;
+        build_rate_start();
+        return true;
+      case kRate:
+        if (rate_left_ > 0) {
+          build_rate_slot();
+          return true;
+        }
+        if (rate_mix_ == 0) {
+          // The pass under way spans both mixes and is not measured
+          rate_mix_ = 1;
+          rate_left_ = kRateEvents;
+          pass_idle_++;
+          return true;
+        }
         phase_ = kRandom;
         reset();
         random_left_ = random_events;
@@ -925,6 +1158,179 @@ class Bench {
   }
 
   // ---------------------------------------------------------------------------
+  // Epoch reuse
+  // ---------------------------------------------------------------------------
+  // Book 7 is cleared 21 times and keeps six orders of every epoch in the
+  // table. Once its epoch comes round again, the orders of that epoch's first
+  // use must be unknown and can be added afresh. Book 6 keeps event writes
+  // going meanwhile.
+  void build_wrap() {
+    constexpr int kBook = 7;
+    constexpr int kRounds = 21;
+    std::vector<uint64_t> kept[kRounds];
+    std::vector<uint64_t> background;
+    for (int k = 0; k < kRounds; k++) {
+      for (int i = 0; i < 6; i++) kept[k].push_back(rng_());
+      if (k >= 16) {
+        const auto &old = kept[k - 16];
+        for (int i = 0; i < 4; i++) send(kAdd, kBook, old[i], i & 1, 700 + i, 10 + i);
+        for (int i = 0; i < 4; i++) send(kModify, kBook, old[i], 0, 710 + i, 20 + i);
+      }
+      for (int i = 0; i < 6; i++) send(kAdd, kBook, kept[k][i], i & 1, 600 + k, 1 + i);
+      for (int i = 0; i < 4; i++) {
+        background.push_back(rng_());
+        send(kAdd, 6, background.back(), i & 1, 900 + i, 5);
+      }
+      if (background.size() > 8) {
+        send(kDelete, 6, background[background.size() - 8], 0, 0, 0);
+        send(kModify, 6, background[background.size() - 7], 0, 950, 6);
+      }
+      if (k >= 16) send(kExecute, kBook, kept[k - 16][4], 0, 0, 1);
+      send(kClear, kBook, 0, 0, 0, 0);
+    }
+    idle(8);
+  }
+
+  // ---------------------------------------------------------------------------
+  // Scrub write race
+  // ---------------------------------------------------------------------------
+  // An add lands on the set the scrubber has just read, in the half under
+  // test, while an event read holds the scrub write back. The scrub write must
+  // be dropped, and every order of the set must survive.
+  void build_race() {
+    send(kDelete, 15, rng_(), 0, 0, 0);
+    idle(2);
+    for (int round = 0; round < kRaceRounds; round++) {
+      Item arm;
+      arm.action = kArmRace;
+      arm.half = round & 1;
+      script_.push_back(arm);
+      idle(2);
+    }
+    idle(4);
+  }
+
+  uint64_t race_id(int book, int half, int target, int other) {
+    uint64_t id = 0;
+    const int set0 = half == 0 ? target : other;
+    const int set1 = half == 0 ? other : target;
+    if (!solve_id(book, set0, set1, true, rng_, id)) fail(-1, "race ID solve");
+    return id;
+  }
+
+  // Placement by live count puts the probe add into the half under test
+  void arm_race(int half) {
+    const int target = (view_.pointer[half] + 48) & kSetMask;
+    int other = static_cast<int>(pick(kSets));
+    if (other == target) other = (other + 1) & kSetMask;
+    std::vector<uint64_t> ids;
+    for (int i = 0; i < 4; i++) ids.push_back(race_id(13, half, target, other));
+    const uint64_t stale_id = race_id(14, half, target, other);
+    const uint64_t stale_before = race_id(14, half, (target - 1) & kSetMask, other);
+
+    std::vector<Item> items;
+    auto add = [&](int type, int book, uint64_t id, int32_t price, uint32_t qty) {
+      Item item;
+      item.action = kSend;
+      item.ev = make(type, book, id, 0, price, qty);
+      items.push_back(item);
+    };
+    add(kAdd, 13, ids[0], 300, 1);
+    add(kAdd, 13, ids[1], 301, 2);
+    if (half == 1) add(kAdd, 13, ids[2], 302, 3);
+    add(kAdd, 14, stale_id, 303, 4);
+    add(kAdd, 14, stale_before, 303, 4);
+    add(kClear, 14, 0, 0, 0);
+    Item wait;
+    wait.action = kRaceWait;
+    wait.half = half;
+    wait.target = target;
+    items.push_back(wait);
+    add(kAdd, 13, ids[3], 304, 5);
+    items.push_back(Item());
+    items.back().action = kSend;
+    items.back().ev = race_dummy();
+    items.push_back(Item());
+    add(kModify, 13, ids[3], 305, 6);
+    add(kModify, 13, ids[0], 306, 7);
+    add(kModify, 13, ids[1], 307, 8);
+    if (half == 1) add(kExecute, 13, ids[2], 0, 3);
+    add(kDelete, 13, ids[3], 0, 0);
+    items.push_back(Item());
+    script_.insert(script_.begin(), items.begin(), items.end());
+    race_half_ = half;
+    race_target_ = target;
+  }
+
+  // The probe add goes when the scrubber will read the target set two cycles
+  // later. Close to the target, read-only events of the stale book 15 fill
+  // every slot, so the scrubber reads only in even cycles. The set before the
+  // target holds a dead way, and the probe goes in the cycle its write is due.
+  enum RaceStep { kRaceGo, kRaceIdle, kRaceShift };
+
+  int race_wait(const Item &wait) {
+    const int h = wait.half;
+    const int distance = (wait.target - 1 - view_.pointer[h]) & kSetMask;
+    if (++race_waited_ > 40000) {
+      fail(view_.cycle, "race target set never came round");
+      race_waited_ = 0;
+      return kRaceGo;
+    }
+    if (distance == 0 && (view_.state[h] == kHalfFresh ||
+                          (view_.state[h] == kHalfHeld && !view_.cancel[h]))) {
+      race_waited_ = 0;
+      race_probe_ = true;
+      return kRaceGo;
+    }
+    if (distance > 8 && distance > kSets - 16) {
+      fail(view_.cycle, "scrubber passed the race target before the probe");
+      race_waited_ = 0;
+      return kRaceGo;
+    }
+    if (distance <= 8) {
+      race_dummies_++;
+      return kRaceShift;
+    }
+    return kRaceIdle;
+  }
+
+  Event race_dummy() { return make(kDelete, 15, rng_(), 0, 0, 0); }
+
+  // ---------------------------------------------------------------------------
+  // Full rate
+  // ---------------------------------------------------------------------------
+  // An event every slot over books 0 to 11 with about 3,000 live orders. In
+  // the first mix half the events are reads of the stale book 15, which write
+  // nothing. In the second every event writes a set.
+  void build_rate_start() { send(kDelete, 15, rng_(), 0, 0, 0); }
+
+  void build_rate_slot() {
+    rate_left_--;
+    if (rate_mix_ == 0 && pick(2) == 0) {
+      send(kDelete, 15, rng_(), 0, 0, 0);
+      return;
+    }
+    const int book = static_cast<int>(pick(12));
+    const auto &ids = model_.ids(book);
+    const bool grow = model_.total_live() < 3000;
+    if (ids.empty() || pick(100) < (grow ? 60u : 30u)) {
+      send(kAdd, book, rng_(), static_cast<int>(pick(2)), price_near(book), 1 + pick(1000));
+      return;
+    }
+    const uint64_t id = ids[pick(static_cast<uint32_t>(ids.size()))];
+    const Order &o = model_.order(book, id);
+    const uint32_t roll = pick(100);
+    if (roll < 40) {
+      send(kDelete, book, id, 0, 0, 0);
+    } else if (roll < 70) {
+      int32_t price = pick(2) ? static_cast<int32_t>(o.price) : price_near(book);
+      send(kModify, book, id, 0, price, 1 + pick(1000));
+    } else {
+      send(kExecute, book, id, 0, 0, o.qty > 1 ? 1 + pick(o.qty - 1) : o.qty);
+    }
+  }
+
+  // ---------------------------------------------------------------------------
   // Random traffic, one slot at a time
   // ---------------------------------------------------------------------------
   uint32_t pick(uint32_t n) { return static_cast<uint32_t>(rng_() % n); }
@@ -1121,6 +1527,35 @@ class Bench {
   std::vector<uint64_t> pool_[4];
   int hot_set0_[kBooks] = {};
   int hot_set1_[kBooks] = {};
+
+  // Scrubber
+  static constexpr int kRateEvents = 120000;
+  static constexpr int kRaceRounds = 8;
+  ScrubView view_;
+  int oldest_[kBooks] = {};
+  int pass_start_[kBooks] = {};
+  int passes_seen_ = 0;
+  uint32_t block_next_ = 0;
+  int passes_total_ = 0;
+  int64_t last_pass_cycle_ = -1;
+  int64_t pass_events_ = 0;
+  int64_t pass_idle_ = 0;
+  int64_t wait_start_ = -1;
+  int64_t longest_wait_ = 0;
+  int64_t block_cycles_ = 0;
+  int waits_ = 0;
+  int block_errors_ = 0;
+  int cancels_[2] = {};
+  int race_dummies_ = 0;
+  bool aborted_ = false;
+  bool race_probe_ = false;
+  int race_half_ = 0;
+  int race_target_ = 0;
+  int64_t race_waited_ = 0;
+  int rate_mix_ = 0;
+  int rate_left_ = 0;
+  PassStats idle_stats_;
+  PassStats rate_stats_[2];
 };
 
 Bench *bench = nullptr;
@@ -1191,6 +1626,21 @@ extern "C" void ot_check_idle(long long cycle, int stash_count) {
 }
 
 extern "C" void ot_check_init(long long cycles) { bench->check_init(cycles); }
+
+extern "C" void ot_scrub_view(long long cycle, int block, int passes, int pointer0, int state0,
+                              int cancel0, int pointer1, int state1, int cancel1) {
+  ScrubView v;
+  v.cycle = cycle;
+  v.block = static_cast<uint32_t>(block) & 0xffff;
+  v.passes = passes & 0xffff;
+  v.pointer[0] = pointer0;
+  v.pointer[1] = pointer1;
+  v.state[0] = state0;
+  v.state[1] = state1;
+  v.cancel[0] = cancel0;
+  v.cancel[1] = cancel1;
+  bench->scrub_view(v);
+}
 
 extern "C" void ot_fail(long long cycle, const char *what) { bench->fail(cycle, what); }
 

@@ -66,6 +66,17 @@ module tb_ordtab;
     input int stash_count
   );
   import "DPI-C" function void ot_check_init(input longint cycles);
+  import "DPI-C" function void ot_scrub_view(
+    input longint cycle,
+    input int block,
+    input int passes,
+    input int pointer0,
+    input int state0,
+    input int cancel0,
+    input int pointer1,
+    input int state1,
+    input int cancel1
+  );
   import "DPI-C" function void ot_fail(
     input longint cycle,
     input string  what
@@ -91,20 +102,24 @@ module tb_ordtab;
   logic                        valid_s3;
   level_event_t                event_s3;
   logic         [ StashIdxW:0] stash_count;
+  logic         [NumBooks-1:0] clear_block;
+  logic         [        15:0] scrub_passes;
 
   sdw_ordtab u_dut (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ingress_ordtab_valid_s0  (valid_s0),
-      .ingress_ordtab_event_s0  (event_s0),
-      .ingress_ordtab_epochs    (epochs),
-      .ordtab_ingress_init_done (init_done),
-      .ordtab_ingress_stale     (stale),
-      .ordtab_sched_sel_valid_s2(sel_valid_s2),
-      .ordtab_sched_sel_book_s2 (sel_book_s2),
-      .ordtab_sched_valid_s3    (valid_s3),
-      .ordtab_sched_event_s3    (event_s3),
-      .ordtab_regs_stash_count  (stash_count)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ingress_ordtab_valid_s0   (valid_s0),
+      .ingress_ordtab_event_s0   (event_s0),
+      .ingress_ordtab_epochs     (epochs),
+      .ordtab_ingress_init_done  (init_done),
+      .ordtab_ingress_stale      (stale),
+      .ordtab_sched_sel_valid_s2 (sel_valid_s2),
+      .ordtab_sched_sel_book_s2  (sel_book_s2),
+      .ordtab_sched_valid_s3     (valid_s3),
+      .ordtab_sched_event_s3     (event_s3),
+      .ordtab_ingress_clear_block(clear_block),
+      .ordtab_regs_stash_count   (stash_count),
+      .ordtab_regs_scrub_passes  (scrub_passes)
   );
 
   initial begin
@@ -178,6 +193,7 @@ module tb_ordtab;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("events=%d", random_events)) random_events = 200000;
     ot_setup(seed, random_events);
+    rst_n = 1'b0;
     cycle = 0;
     phase = 1'b0;
     last_start = -100;
@@ -207,6 +223,14 @@ module tb_ordtab;
         end
       end else if (!init_done) begin
         ot_fail(cycle, "init_done fell");
+      end
+
+      // Scrubber state for the clear block check and the race timing
+      if (init_seen) begin
+        ot_scrub_view(cycle, int'(clear_block), int'(scrub_passes),
+                      int'(u_dut.u_scrub.pointer_q[0]), int'(u_dut.u_scrub.half_state_q[0]),
+                      int'(u_dut.u_scrub.cancel_q[0]), int'(u_dut.u_scrub.pointer_q[1]),
+                      int'(u_dut.u_scrub.half_state_q[1]), int'(u_dut.u_scrub.cancel_q[1]));
       end
 
       // Stash occupancy once the pipeline is empty

@@ -80,6 +80,8 @@ module tb_regs;
   record_report_t                report;
   logic                          refill;
   logic           [ StashIdxW:0] stash_count;
+  logic           [        15:0] scrub_passes;
+  logic                          clear_wait;
 
   sdw_regs dut (
       .clk                     (clk),
@@ -101,7 +103,9 @@ module tb_regs;
       .ingress_regs_accept     (accept),
       .egress_regs_report      (report),
       .sched_regs_refill       (refill),
-      .ordtab_regs_stash_count (stash_count)
+      .ordtab_regs_stash_count (stash_count),
+      .ordtab_regs_scrub_passes(scrub_passes),
+      .ingress_regs_clear_wait (clear_wait)
   );
 
   initial begin
@@ -183,7 +187,7 @@ module tb_regs;
     case (addr)
       RegId:           return {1'b0, IdValue};
       RegVersion:      return {1'b0, VersionValue};
-      RegStatus:       return {1'b0, 31'd0, init_done};
+      RegStatus:       return {1'b0, 29'd0, clear_wait, 1'b0, init_done};
       RegStale:        return {1'b0, 16'd0, stale};
       RegErrStatus:    return {1'b0, model_err_status};
       RegIrqEnable:    return {1'b0, model_irq_enable};
@@ -193,7 +197,7 @@ module tb_regs;
       RegSnapStatus:   return {1'b0, 32'd0};
       RegOvfLevel:     return {1'b0, 32'd0};
       RegStashLevel:   return {1'b0, 11'd0, model_stash_high, 11'd0, stash_count};
-      RegScrubStatus:  return {1'b0, 32'd0};
+      RegScrubStatus:  return {1'b0, 16'd0, scrub_passes};
       RegEpochLo: begin
         for (int b = 0; b < 8; b++) value[4*b+:4] = epochs[b];
         return {1'b0, value};
@@ -509,11 +513,14 @@ module tb_regs;
   task automatic case_status_inputs();
     begin_case("status_stale_epochs");
     for (int round = 0; round < 16; round++) begin
-      init_done = round[0];
-      stale     = 16'($urandom);
+      init_done    = round[0];
+      clear_wait   = round[1];
+      scrub_passes = 16'($urandom);
+      stale        = 16'($urandom);
       for (int b = 0; b < NumBooks; b++) epochs[b] = epoch_t'($urandom);
       idle();
       expect_read(RegStatus);
+      expect_read(RegScrubStatus);
       expect_read(RegStale);
       expect_read(RegEpochLo);
       expect_read(RegEpochHi);
@@ -860,6 +867,8 @@ module tb_regs;
     stale       = '0;
     epochs      = '0;
     stash_count = '0;
+    scrub_passes = '0;
+    clear_wait  = 1'b0;
     clear_events();
 
     // Reset falls before the first clock edge
