@@ -1,0 +1,216 @@
+// =============================================================================
+// sdw_ladder_sva.sv : ladder order, range and pass checks
+// =============================================================================
+
+module sdw_ladder_sva
+  import sdw_pkg::*;
+(
+    // The checker reads only some fields of the shared records
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               sched_ladder_sel_valid_s2,
+    input book_t                                              sched_ladder_sel_book_s2,
+    input logic                                               sched_ladder_op_valid_s3,
+    input ladder_op_t                                         sched_ladder_op_s3,
+    input logic                                               sched_ladder_commit_s3,
+    input ladder_result_t                                     ladder_sched_result_s4,
+    input ladder_status_t [NumBookSides-1:0]                  ladder_sched_status,
+    input level_t         [NumBookSides-1:0][LadderDepth-1:0] ladder_entries_q
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  localparam int unsigned Depth = LadderDepth;
+
+  function automatic logic key_less(input key_t left, input key_t right);
+    return $signed(left) < $signed(right);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ladder shape per book-side
+  // ---------------------------------------------------------------------------
+  logic          [NumBookSides-1:0] sorted_ok;
+  logic          [NumBookSides-1:0] range_ok;
+  logic          [NumBookSides-1:0] horizon_ok;
+  ladder_count_t                    held;
+
+  always_comb begin
+    for (int bs = 0; bs < NumBookSides; bs++) begin
+      held          = ladder_sched_status[bs].count;
+      sorted_ok[bs] = 1'b1;
+      range_ok[bs]  = held <= ladder_count_t'(Depth);
+      for (int i = 0; i < Depth; i++) begin
+        if (ladder_count_t'(i) < held && ladder_entries_q[bs][i].count == '0) begin
+          range_ok[bs] = 1'b0;
+        end
+        if (i + 1 < Depth && ladder_count_t'(i + 1) < held && !key_less(
+                ladder_entries_q[bs][i].key, ladder_entries_q[bs][i+1].key
+            )) begin
+          sorted_ok[bs] = 1'b0;
+        end
+      end
+
+      horizon_ok[bs] = 1'b1;
+      if (!ladder_sched_status[bs].horizon_inf && held != '0 && held <= ladder_count_t'(Depth)) begin
+        horizon_ok[bs] =
+            !key_less(ladder_sched_status[bs].horizon, ladder_entries_q[bs][held-1'b1].key);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Duplicate keys in the book of the last pass
+  // ---------------------------------------------------------------------------
+  // Checked pairwise on one book only, because every pair of every ladder would
+  // dominate simulation time. The sorted check covers the other books.
+  book_t       last_book;
+  logic  [1:0] distinct_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_book <= '0;
+    end else if (sched_ladder_op_valid_s3) begin
+      last_book <= sched_ladder_op_s3.book;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      distinct_ok[s] = 1'b1;
+      for (int i = 0; i < Depth; i++) begin
+        for (int j = i + 1; j < Depth; j++) begin
+          if (ladder_count_t'(j) < ladder_sched_status[book_side(
+                  last_book, s[0]
+              )].count && ladder_entries_q[book_side(
+                  last_book, s[0]
+              )][i].key == ladder_entries_q[book_side(
+                  last_book, s[0]
+              )][j].key) begin
+            distinct_ok[s] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ladder invariants
+  // ---------------------------------------------------------------------------
+  ladder_sorted :
+  assert property (@(posedge clk) disable iff (!rst_n) &sorted_ok);
+
+  ladder_range :
+  assert property (@(posedge clk) disable iff (!rst_n) &range_ok);
+
+  ladder_horizon :
+  assert property (@(posedge clk) disable iff (!rst_n) &horizon_ok);
+
+  ladder_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) &distinct_ok);
+
+  // ---------------------------------------------------------------------------
+  // Request rules
+  // ---------------------------------------------------------------------------
+  op_follows_select :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_ladder_op_valid_s3 |-> $past(
+      sched_ladder_sel_valid_s2
+  ) && ($past(
+      sched_ladder_sel_book_s2
+  ) == sched_ladder_op_s3.book));
+
+  modify_keys_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ladder_op_valid_s3 && sched_ladder_op_s3.kind == LadEvent &&
+    sched_ladder_op_s3.change0.valid && sched_ladder_op_s3.change1.valid |->
+      sched_ladder_op_s3.change0.key != sched_ladder_op_s3.change1.key);
+
+  change_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ladder_op_valid_s3 && sched_ladder_op_s3.kind == LadEvent |->
+      (!sched_ladder_op_s3.change0.valid || sched_ladder_op_s3.change0.dcount != 2'b10) &&
+      (!sched_ladder_op_s3.change1.valid || sched_ladder_op_s3.change1.dcount != 2'b10));
+
+  append_levels_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ladder_op_valid_s3 && sched_ladder_op_s3.kind == LadAppend |->
+      sched_ladder_op_s3.append.num_levels <= 2'd2);
+
+  // ---------------------------------------------------------------------------
+  // Pass outcome
+  // ---------------------------------------------------------------------------
+  result_follows_op :
+  assert property (@(posedge clk) disable iff (!rst_n) ladder_sched_result_s4.valid == $past(
+      sched_ladder_op_valid_s3
+  ));
+
+  clear_empties_book :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ladder_op_valid_s3 && sched_ladder_commit_s3 && sched_ladder_op_s3.kind == LadClear |=>
+      ladder_sched_status[book_side(
+      ladder_sched_result_s4.book, SideBid
+  )].count == '0 && ladder_sched_status[book_side(
+      ladder_sched_result_s4.book, SideBid
+  )].horizon_inf && ladder_sched_status[book_side(
+      ladder_sched_result_s4.book, SideAsk
+  )].count == '0 && ladder_sched_status[book_side(
+      ladder_sched_result_s4.book, SideAsk
+  )].horizon_inf);
+
+  result_status_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ladder_sched_result_s4.valid |->
+      ladder_sched_result_s4.status ==
+      ladder_sched_status[book_side(
+      ladder_sched_result_s4.book, ladder_sched_result_s4.side
+  )]);
+
+  result_tops_match :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ladder_sched_result_s4.valid |->
+      (!ladder_sched_result_s4.bid_top.valid || ladder_sched_result_s4.bid_top.level ==
+       ladder_entries_q[book_side(
+      ladder_sched_result_s4.book, SideBid
+  )][0]) && (!ladder_sched_result_s4.ask_top.valid ||
+             ladder_sched_result_s4.ask_top.level == ladder_entries_q[book_side(
+      ladder_sched_result_s4.book, SideAsk
+  )][0]));
+
+  // ---------------------------------------------------------------------------
+  // Ladders untouched by the pass
+  // ---------------------------------------------------------------------------
+  // The entry history is kept in flops here, because $stable on an element of
+  // the entry array fails spuriously in Verilator 5.052.
+  level_t [NumBookSides-1:0][LadderDepth-1:0] entries_past;
+  logic [NumBookSides-1:0] frozen_past;
+  logic [NumBookSides-1:0] entries_kept;
+
+  always_ff @(posedge clk) begin
+    for (int bs = 0; bs < NumBookSides; bs++) begin
+      entries_past[bs] <= ladder_entries_q[bs];
+      frozen_past[bs]  <= !(sched_ladder_op_valid_s3 && sched_ladder_commit_s3 &&
+                            sched_ladder_op_s3.book == book_t'(bs / 2));
+    end
+  end
+
+  always_comb begin
+    for (int bs = 0; bs < NumBookSides; bs++) begin
+      entries_kept[bs] = !frozen_past[bs] || (ladder_entries_q[bs] == entries_past[bs]);
+    end
+  end
+
+  entries_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n) &entries_kept);
+
+  for (genvar bs = 0; bs < NumBookSides; bs++) begin : g_side
+    status_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(sched_ladder_op_valid_s3 && sched_ladder_commit_s3 &&
+        sched_ladder_op_s3.book == book_t'(bs / 2)) |=>
+        $stable(
+        ladder_sched_status[bs]
+    ));
+  end
+
+endmodule
+
+bind sdw_ladder sdw_ladder_sva u_sdw_ladder_sva (.*);
