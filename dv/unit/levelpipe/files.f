@@ -1,0 +1,14 @@
+rtl/sdw_pkg.sv
+rtl/sdw_ram_1r1w.sv
+rtl/sdw_deep_find.sv
+rtl/sdw_deep.sv
+rtl/sdw_sched_refill_ctx.sv
+rtl/sdw_sched_refill.sv
+rtl/sdw_sched.sv
+rtl/sdw_ladder_pass.sv
+rtl/sdw_ladder.sv
+rtl/sva/sdw_ladder_sva.sv
+rtl/sva/sdw_sched_sva.sv
+rtl/sva/sdw_deep_sva.sv
+dv/unit/levelpipe/levelpipe_model.sv
+dv/unit/levelpipe/tb_levelpipe.sv

@@ -1,0 +1,41 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build and run the level pipeline unit testbench
+# =============================================================================
+set -euo pipefail
+
+cd "$(dirname "$0")/../../.."
+build=build/levelpipe
+mkdir -p "$build"
+
+verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  -Wno-fatal -Wno-lint -Wno-style \
+  --top-module tb_levelpipe --Mdir "$build/obj" -o tb_levelpipe \
+  -j "$(nproc)" -CFLAGS -O1 \
+  -f dv/unit/levelpipe/files.f >"$build/build.log" 2>&1 || {
+  tail -n 40 "$build/build.log"
+  echo "levelpipe: 0 passed, 1 failed"
+  exit 1
+}
+
+# Fixed seeds; a run that prints no summary line counts as one failure
+passed=0
+failed=0
+for seed in 1 2 3; do
+  log="$build/run_seed$seed.log"
+  timeout 600 "$build/obj/tb_levelpipe" +verilator+rand+reset+2 +verilator+seed+$seed \
+    +seed=$seed "$@" >"$log" 2>&1 || true
+  grep -E '^(drain|modify_stream|events|refill|store):' "$log" | sed "s/^/seed $seed /" || true
+  line=$(grep -E '^levelpipe: [0-9]+ passed, [0-9]+ failed$' "$log" || true)
+  if [[ -z "$line" ]]; then
+    tail -n 20 "$log"
+    failed=$((failed + 1))
+    continue
+  fi
+  grep -E '^ERROR' "$log" | head -n 6 | sed "s/^/seed $seed /" || true
+  passed=$((passed + $(sed -E 's/^levelpipe: ([0-9]+) passed.*/\1/' <<<"$line")))
+  failed=$((failed + $(sed -E 's/.* ([0-9]+) failed$/\1/' <<<"$line")))
+done
+
+echo "levelpipe: $passed passed, $failed failed"
+[[ $failed -eq 0 ]]

@@ -1,0 +1,22 @@
+// =============================================================================
+// sdw.f : shipped RTL, package first
+// =============================================================================
+rtl/sdw_pkg.sv
+rtl/sdw_ram_1rw.sv
+rtl/sdw_ram_1r1w.sv
+rtl/sdw_fifo.sv
+rtl/sdw_ingress.sv
+rtl/sdw_ordtab_stash.sv
+rtl/sdw_ordtab_scrub.sv
+rtl/sdw_ordtab.sv
+rtl/sdw_ladder_pass.sv
+rtl/sdw_ladder.sv
+rtl/sdw_deep_find.sv
+rtl/sdw_deep.sv
+rtl/sdw_ovf.sv
+rtl/sdw_sched_refill_ctx.sv
+rtl/sdw_sched_refill.sv
+rtl/sdw_sched.sv
+rtl/sdw_egress.sv
+rtl/sdw_regs.sv
+rtl/sdw_top.sv

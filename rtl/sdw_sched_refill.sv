@@ -1,0 +1,551 @@
+// =============================================================================
+// sdw_sched_refill.sv : ladder refill contexts and append passes
+// =============================================================================
+
+module sdw_sched_refill
+  import sdw_pkg::*;
+#(
+    parameter int unsigned NumContexts = 8,
+    parameter int unsigned CtxW        = $clog2(NumContexts),
+    parameter int unsigned Entries     = 4,
+    parameter int unsigned MaxPerSide  = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sched_refill_phase_odd,
+
+    // Event pass, S+3
+    input logic          sched_refill_event_valid_s3,
+    input logic          sched_refill_event_commit_s3,
+    input book_side_t    sched_refill_event_side_s3,
+    input level_change_t sched_refill_change0_s3,
+    input level_change_t sched_refill_change1_s3,
+    input logic          sched_refill_clear_valid_s3,
+    input book_t         sched_refill_clear_book_s3,
+
+    input ladder_status_t [NumBookSides-1:0] ladder_refill_status,
+    input key_t           [NumBookSides-1:0] sched_refill_anchor_key,
+
+    // Find-next
+    output logic                  refill_deep_find_valid_f0,
+    output logic       [CtxW-1:0] refill_deep_find_tag_f0,
+    output book_side_t            refill_deep_find_side_f0,
+    output key_t                  refill_deep_find_key_f0,
+    output key_t                  refill_deep_find_anchor_f0,
+    input  logic                  deep_refill_find_valid_f3,
+    input  logic       [CtxW-1:0] deep_refill_find_tag_f3,
+    input  logic       [     2:0] deep_refill_find_num_f3,
+    input  logic                  deep_refill_find_exhausted_f3,
+    input  key_t       [     3:0] deep_refill_find_keys_f3,
+
+    // Level read
+    output logic       refill_deep_read_valid,
+    output book_side_t refill_deep_read_side,
+    output key_t       refill_deep_read_key,
+    output logic       refill_deep_read_forward,
+    input  logic       deep_refill_read_grant,
+    input  logic       deep_refill_read_valid_r1,
+    input  book_side_t deep_refill_read_side_r1,
+    input  key_t       deep_refill_read_key_r1,
+    input  qty_t       deep_refill_read_qty_r1,
+    input  count_t     deep_refill_read_count_r1,
+
+    // Append pass
+    output logic       refill_sched_sel_valid,
+    output book_t      refill_sched_sel_book,
+    output logic       refill_sched_op_valid,
+    output ladder_op_t refill_sched_op,
+    output logic       refill_sched_release_valid,
+    output book_side_t refill_sched_release_side,
+    output logic       refill_regs_search
+);
+
+  // ---------------------------------------------------------------------------
+  // Contexts
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic          valid;
+    book_side_t    side;
+    level_change_t change0;
+    level_change_t change1;
+  } pass_t;
+
+  pass_t                                  live_pass;
+  pass_t                                  last_pass_q;
+
+  logic       [NumContexts-1:0]           ctx_active;
+  logic       [NumContexts-1:0]           ctx_searching;
+  logic       [NumContexts-1:0]           ctx_formed;
+  book_side_t [NumContexts-1:0]           ctx_side;
+  key_t       [NumContexts-1:0]           ctx_search;
+  logic       [NumContexts-1:0]           ctx_pred_valid;
+  logic       [NumContexts-1:0][CtxW-1:0] ctx_pred;
+  logic       [NumContexts-1:0]           ctx_partner_valid;
+  logic       [NumContexts-1:0][CtxW-1:0] ctx_partner;
+  logic       [NumContexts-1:0]           ctx_exhausted;
+  key_t       [NumContexts-1:0]           ctx_end_key;
+  logic       [NumContexts-1:0]           ctx_cap_valid;
+  logic       [NumContexts-1:0][     2:0] ctx_entries;
+  logic       [NumContexts-1:0][     1:0] ctx_ready;
+  logic       [NumContexts-1:0][     1:0] ctx_known;
+  level_t     [NumContexts-1:0]           ctx_level0;
+  level_t     [NumContexts-1:0]           ctx_level1;
+  logic       [NumContexts-1:0]           ctx_unread_valid;
+  key_t       [NumContexts-1:0]           ctx_unread_key;
+
+  logic       [NumContexts-1:0]           ctx_issue;
+  logic       [NumContexts-1:0]           ctx_found_first;
+  logic       [NumContexts-1:0]           ctx_found_second;
+  logic       [NumContexts-1:0]           ctx_read_issue;
+  logic       [NumContexts-1:0]           ctx_read_return;
+  logic       [NumContexts-1:0]           ctx_kill;
+  logic       [NumContexts-1:0]           ctx_append;
+
+  logic                                   issue_pred_valid;
+  logic       [       CtxW-1:0]           issue_pred;
+  key_t                                   issue_search;
+  logic                                   pair_wanted;
+
+  // ---------------------------------------------------------------------------
+  // Live event and last pass
+  // ---------------------------------------------------------------------------
+  assign live_pass = '{
+          valid: sched_refill_event_valid_s3 && sched_refill_event_commit_s3,
+          side: sched_refill_event_side_s3,
+          change0: sched_refill_change0_s3,
+          change1: sched_refill_change1_s3
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_pass_q <= '0;
+    end else if (sched_refill_phase_odd) begin
+      last_pass_q <= live_pass;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Find response
+  // ---------------------------------------------------------------------------
+  logic            found_valid_q;
+  logic [CtxW-1:0] found_tag_q;
+  logic [     2:0] found_num_q;
+  logic            found_exhausted_q;
+  key_t [     3:0] found_keys_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      found_valid_q <= 1'b0;
+    end else begin
+      found_valid_q <= deep_refill_find_valid_f3;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (deep_refill_find_valid_f3) begin
+      found_tag_q       <= deep_refill_find_tag_f3;
+      found_num_q       <= deep_refill_find_num_f3;
+      found_exhausted_q <= deep_refill_find_exhausted_f3;
+      found_keys_q      <= deep_refill_find_keys_f3;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context lookups
+  // ---------------------------------------------------------------------------
+  logic       [NumContexts-1:0] pred_alive;
+  logic       [NumContexts-1:0] has_successor;
+  logic       [NumContexts-1:0] head_dead;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NumContexts-1:0] head_flags;
+  book_side_t [NumContexts-1:0] side_flags;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) begin
+      pred_alive[i]    = ctx_pred_valid[i] && ctx_active[ctx_pred[i]];
+      has_successor[i] = 1'b0;
+      for (int j = 0; j < NumContexts; j++) begin
+        if (ctx_active[j] && ctx_pred_valid[j] && (ctx_pred[j] == CtxW'(i))) begin
+          has_successor[i] = 1'b1;
+        end
+      end
+      head_flags[i] = !pred_alive[i];
+      side_flags[i] = ctx_side[i];
+      head_dead[i]  = ctx_active[i] && !pred_alive[i] &&
+                      (ladder_refill_status[ctx_side[i]].horizon_inf ||
+                       (ladder_refill_status[ctx_side[i]].horizon != ctx_search[i]));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Level read issue
+  // ---------------------------------------------------------------------------
+  logic            read_found;
+  logic [CtxW-1:0] read_ctx;
+  logic            read_issue;
+  logic [CtxW-1:0] read_ctx_q;
+
+  // Heads read first, so the next append is never stuck behind a refill
+  // fetched ahead
+  always_comb begin
+    read_found = 1'b0;
+    read_ctx   = '0;
+    for (int pass = 1; pass >= 0; pass--) begin
+      for (int i = NumContexts - 1; i >= 0; i--) begin
+        if (ctx_unread_valid[i] && ((pass == 0) ? !pred_alive[i] : 1'b1)) begin
+          read_found = 1'b1;
+          read_ctx   = CtxW'(i);
+        end
+      end
+    end
+  end
+
+  assign refill_deep_read_valid   = read_found;
+  assign refill_deep_read_side    = ctx_side[read_ctx];
+  assign refill_deep_read_key     = ctx_unread_key[read_ctx];
+  // An even-cycle read takes the write of its own cycle and an odd-cycle read
+  // does not, so the value always stands between two whole events.
+  assign refill_deep_read_forward = !sched_refill_phase_odd;
+  assign read_issue               = read_found && deep_refill_read_grant;
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      read_ctx_q <= read_ctx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Append select, odd cycle before the pass
+  // ---------------------------------------------------------------------------
+  logic [NumContexts-1:0] ready;
+  logic                   append_found;
+  logic [       CtxW-1:0] append_ctx;
+  logic                   append_pending_q;
+  logic [       CtxW-1:0] append_ctx_q;
+
+  always_comb begin
+    append_found = 1'b0;
+    append_ctx   = '0;
+    for (int i = NumContexts - 1; i >= 0; i--) begin
+      // A refill that is ready waits for room, so it can follow a delete at once
+      ready[i] = ctx_active[i] && ctx_formed[i] && !pred_alive[i] && !head_dead[i] &&
+                 (&ctx_ready[i]) &&
+                 ((ladder_refill_status[ctx_side[i]].count < ladder_count_t'(LadderDepth)) ||
+                  (ctx_entries[i] == '0));
+      if (ready[i]) begin
+        append_found = 1'b1;
+        append_ctx   = CtxW'(i);
+      end
+    end
+  end
+
+  assign refill_sched_sel_valid = sched_refill_phase_odd && append_found;
+  assign refill_sched_sel_book  = ctx_side[append_ctx][BookSideW-1:1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_pending_q <= 1'b0;
+    end else begin
+      append_pending_q <= refill_sched_sel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_sched_sel_valid) begin
+      append_ctx_q <= append_ctx;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Append pass, even cycle
+  // ---------------------------------------------------------------------------
+  logic           [1:0] append_num;
+  logic                 append_exhausted;
+  ladder_status_t       append_status;
+  book_side_t           append_side;
+  key_t                 append_search;
+
+  always_comb begin
+    append_side   = ctx_side[append_ctx_q];
+    append_search = ctx_search[append_ctx_q];
+    append_status = ladder_refill_status[append_side];
+    append_num    = 2'd0;
+    if (ctx_known[append_ctx_q][0]) begin
+      append_num = ctx_known[append_ctx_q][1] ? 2'd2 : 2'd1;
+    end
+    append_exhausted = ctx_exhausted[append_ctx_q] && !ctx_cap_valid[append_ctx_q] &&
+                       (ctx_entries[append_ctx_q] == 3'(append_num));
+
+    refill_sched_op_valid = append_pending_q && ctx_active[append_ctx_q];
+    refill_sched_op = '0;
+    refill_sched_op.kind = LadAppend;
+    refill_sched_op.book = append_side[BookSideW-1:1];
+    refill_sched_op.side = append_side[0];
+    refill_sched_op.append.search_key = append_search;
+    refill_sched_op.append.num_levels = append_num;
+    refill_sched_op.append.exhausted = append_exhausted;
+    refill_sched_op.append.level0 = ctx_level0[append_ctx_q];
+    refill_sched_op.append.level1 = ctx_level1[append_ctx_q];
+  end
+
+  // The ladder takes no more levels than it has room for. A context keeps the
+  // levels it could not hand over and goes on from the last one taken.
+  logic                append_accepted;
+  logic          [1:0] append_taken;
+  ladder_count_t       append_room;
+
+  always_comb begin
+    append_accepted = !append_status.horizon_inf && (append_status.horizon == append_search);
+    append_room     = ladder_count_t'(LadderDepth) - append_status.count;
+    append_taken    = '0;
+    if (append_accepted) begin
+      append_taken = (ladder_count_t'(append_num) < append_room) ? append_num : append_room[1:0];
+    end
+  end
+
+  // An append of nothing that ends the search empties the side
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refill_sched_release_valid <= 1'b0;
+      refill_sched_release_side  <= '0;
+    end else begin
+      refill_sched_release_valid <= refill_sched_op_valid && (append_num == 2'd0) &&
+                                    append_exhausted && (append_status.count == '0) &&
+                                    !append_status.horizon_inf &&
+                                    (append_status.horizon == append_search);
+      refill_sched_release_side <= append_side;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Search issue, even cycles
+  // ---------------------------------------------------------------------------
+  logic       [NumBookSides-1:0] side_busy;
+  logic       [NumBookSides-1:0] side_need;
+  logic       [NumBookSides-1:0] side_chain;
+  logic       [NumBookSides-1:0] side_short;
+  logic       [NumBookSides-1:0] chain_early;
+  logic       [        CtxW-1:0] tail_ctx     [NumBookSides];
+  logic       [          CtxW:0] side_active  [NumBookSides];
+  key_t                          chain_key    [NumBookSides];
+  logic       [          CtxW:0] free_count;
+  logic                          free_found;
+  logic       [        CtxW-1:0] free_ctx;
+  logic                          pair_found;
+  logic       [        CtxW-1:0] pair_ctx;
+  logic                          issue_found;
+  logic                          issue_wanted;
+  book_side_t                    issue_side;
+  logic                          issue;
+  book_side_t                    rotate_q;
+  logic                          found_pair;
+  logic       [        CtxW-1:0] found_last;
+  key_t                          found_chain;
+
+  function automatic logic key_gt(input key_t a, input key_t b);
+    return $signed(a) > $signed(b);
+  endfunction
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      side_active[s] = '0;
+      tail_ctx[s]    = '0;
+      for (int i = 0; i < NumContexts; i++) begin
+        if (ctx_active[i] && (ctx_side[i] == book_side_t'(s))) begin
+          side_active[s] = side_active[s] + 1'b1;
+          if (!has_successor[i]) tail_ctx[s] = CtxW'(i);
+        end
+      end
+    end
+
+    free_found = 1'b0;
+    free_ctx   = '0;
+    free_count = '0;
+    for (int i = NumContexts - 1; i >= 0; i--) begin
+      if (!ctx_active[i] && !ctx_searching[i]) begin
+        free_found = 1'b1;
+        free_ctx   = CtxW'(i);
+        free_count = free_count + 1'b1;
+      end
+    end
+    pair_found = 1'b0;
+    pair_ctx   = '0;
+    for (int i = 0; i < NumContexts; i++) begin
+      if (!ctx_active[i] && !ctx_searching[i] && (CtxW'(i) != free_ctx)) begin
+        pair_found = 1'b1;
+        pair_ctx   = CtxW'(i);
+      end
+    end
+
+    // A search may follow the tail as soon as the tail's bitmap result is in,
+    // one cycle before the tail is formed, to keep one search every 4 cycles.
+    found_pair = ctx_partner_valid[found_tag_q] && (found_num_q > 3'd2);
+    found_last = found_pair ? ctx_partner[found_tag_q] : found_tag_q;
+    found_chain = found_pair ? found_keys_q[found_num_q-3'd1] :
+                               found_keys_q[(found_num_q > 3'd1) ? 1 : 0];
+    for (int s = 0; s < NumBookSides; s++) begin
+      side_short[s] = ladder_refill_status[s].count < ladder_count_t'(LadderDepth);
+      chain_early[s] = found_valid_q && (found_last == tail_ctx[s]) &&
+                       ctx_active[found_tag_q] && (ctx_side[found_tag_q] == book_side_t'(s)) &&
+                       (found_num_q != '0) && !found_exhausted_q && !ctx_cap_valid[tail_ctx[s]];
+      chain_key[s] = chain_early[s] ? found_chain : ctx_end_key[tail_ctx[s]];
+      side_chain[s]  = (side_active[s] != '0) && (side_active[s] < (CtxW + 1)'(MaxPerSide)) &&
+                       (chain_early[s] ||
+                        (ctx_formed[tail_ctx[s]] && !ctx_exhausted[tail_ctx[s]] &&
+                         !ctx_cap_valid[tail_ctx[s]] &&
+                         key_gt(ctx_end_key[tail_ctx[s]], ctx_search[tail_ctx[s]])));
+      side_need[s]   = !ladder_refill_status[s].horizon_inf &&
+                       ((side_active[s] == '0) || side_chain[s]);
+      side_busy[s] = !side_need[s];
+    end
+
+    // Short sides first, and a full side fetches ahead only while contexts are spare
+    issue_found  = 1'b0;
+    issue_wanted = 1'b0;
+    issue_side   = '0;
+    if (free_count >= 3) begin
+      for (int k = NumBookSides - 1; k >= 0; k--) begin
+        if (!side_busy[book_side_t'(k)+rotate_q]) begin
+          issue_found = 1'b1;
+          issue_side  = book_side_t'(k) + rotate_q;
+        end
+      end
+    end
+    for (int k = NumBookSides - 1; k >= 0; k--) begin
+      if (!side_busy[book_side_t'(k)+rotate_q] && side_short[book_side_t'(k)+rotate_q]) begin
+        issue_found  = 1'b1;
+        issue_wanted = 1'b1;
+        issue_side   = book_side_t'(k) + rotate_q;
+      end
+    end
+  end
+
+  assign issue = !sched_refill_phase_odd && issue_found && free_found;
+  assign issue_pred_valid = side_active[issue_side] != '0;
+  assign issue_pred = tail_ctx[issue_side];
+  assign issue_search     = issue_pred_valid ? chain_key[issue_side] :
+                                               ladder_refill_status[issue_side].horizon;
+  assign pair_wanted      = pair_found &&
+                            ((side_active[issue_side] + (CtxW + 1)'(2)) <= (CtxW + 1)'(MaxPerSide));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rotate_q <= '0;
+    end else if (issue) begin
+      rotate_q <= issue_side + book_side_t'(1);
+    end
+  end
+
+  assign refill_deep_find_valid_f0  = issue;
+  assign refill_deep_find_tag_f0    = free_ctx;
+  assign refill_deep_find_side_f0   = issue_side;
+  assign refill_deep_find_key_f0    = issue_search;
+  assign refill_deep_find_anchor_f0 = sched_refill_anchor_key[issue_side];
+  assign refill_regs_search         = issue;
+
+  // A short side that finds no free context evicts the last refill held by a
+  // full side, because held refills would otherwise keep the pool forever.
+  logic            evict;
+  logic [CtxW-1:0] evict_ctx;
+  logic            evict_found;
+
+  always_comb begin
+    evict_found = 1'b0;
+    evict_ctx   = '0;
+    for (int i = NumContexts - 1; i >= 0; i--) begin
+      if (ctx_active[i] && !ctx_searching[i] && !has_successor[i] && !side_short[ctx_side[i]]) begin
+        evict_found = 1'b1;
+        evict_ctx   = CtxW'(i);
+      end
+    end
+  end
+
+  assign evict = !sched_refill_phase_odd && !free_found && evict_found && issue_wanted;
+
+  // ---------------------------------------------------------------------------
+  // Context controls
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) begin
+      ctx_issue[i] = issue && (((free_ctx == CtxW'(i))) || (pair_wanted && (pair_ctx == CtxW'(i))));
+      ctx_found_first[i] = found_valid_q && (found_tag_q == CtxW'(i));
+      ctx_found_second[i] = found_valid_q && ctx_partner_valid[found_tag_q] &&
+                            (ctx_partner[found_tag_q] == CtxW'(i));
+      ctx_read_issue[i] = read_issue && (read_ctx == CtxW'(i));
+      ctx_read_return[i]  = deep_refill_read_valid_r1 && (read_ctx_q == CtxW'(i)) &&
+                            (deep_refill_read_side_r1 == ctx_side[i]);
+      ctx_kill[i]         = head_dead[i] || (evict && (evict_ctx == CtxW'(i))) ||
+                            (sched_refill_clear_valid_s3 &&
+                             (ctx_side[i][BookSideW-1:1] == sched_refill_clear_book_s3));
+      ctx_append[i] = refill_sched_op_valid && (append_ctx_q == CtxW'(i));
+    end
+  end
+
+  for (genvar i = 0; i < NumContexts; i++) begin : g_ctx
+    logic partner_of_issue;
+
+    // The second context of a pair follows the first one of the same search
+    assign partner_of_issue = pair_wanted && (pair_ctx == CtxW'(i));
+
+    sdw_sched_refill_ctx #(
+        .CtxW   (CtxW),
+        .Entries(Entries)
+    ) u_ctx (
+        .clk                           (clk),
+        .rst_n                         (rst_n),
+        .refill_ctx_phase_odd          (sched_refill_phase_odd),
+        .refill_ctx_live_valid         (live_pass.valid),
+        .refill_ctx_live_side          (live_pass.side),
+        .refill_ctx_live_change0       (live_pass.change0),
+        .refill_ctx_live_change1       (live_pass.change1),
+        .refill_ctx_last_valid         (last_pass_q.valid),
+        .refill_ctx_last_side          (last_pass_q.side),
+        .refill_ctx_last_change0       (last_pass_q.change0),
+        .refill_ctx_last_change1       (last_pass_q.change1),
+        .refill_ctx_issue              (ctx_issue[i]),
+        .refill_ctx_issue_side         (issue_side),
+        .refill_ctx_issue_search       (issue_search),
+        .refill_ctx_issue_pred_valid   (partner_of_issue || issue_pred_valid),
+        .refill_ctx_issue_pred         (partner_of_issue ? free_ctx : issue_pred),
+        .refill_ctx_issue_partner_valid(!partner_of_issue && pair_wanted),
+        .refill_ctx_issue_partner      (pair_ctx),
+        .refill_ctx_found_first        (ctx_found_first[i]),
+        .refill_ctx_found_second       (ctx_found_second[i]),
+        .refill_ctx_found_num          (found_num_q),
+        .refill_ctx_found_exhausted    (found_exhausted_q),
+        .refill_ctx_found_keys         (found_keys_q),
+        .refill_ctx_read_issue         (ctx_read_issue[i]),
+        .refill_ctx_read_return        (ctx_read_return[i]),
+        .refill_ctx_read_key           (deep_refill_read_key_r1),
+        .refill_ctx_read_qty           (deep_refill_read_qty_r1),
+        .refill_ctx_read_count         (deep_refill_read_count_r1),
+        .refill_ctx_kill               (ctx_kill[i]),
+        .refill_ctx_pred_alive         (pred_alive[i]),
+        .refill_ctx_append             (ctx_append[i]),
+        .refill_ctx_append_taken       (append_taken),
+        .refill_ctx_append_accepted    (append_accepted),
+        .ctx_refill_active             (ctx_active[i]),
+        .ctx_refill_searching          (ctx_searching[i]),
+        .ctx_refill_formed             (ctx_formed[i]),
+        .ctx_refill_side               (ctx_side[i]),
+        .ctx_refill_search             (ctx_search[i]),
+        .ctx_refill_pred_valid         (ctx_pred_valid[i]),
+        .ctx_refill_pred               (ctx_pred[i]),
+        .ctx_refill_partner_valid      (ctx_partner_valid[i]),
+        .ctx_refill_partner            (ctx_partner[i]),
+        .ctx_refill_exhausted          (ctx_exhausted[i]),
+        .ctx_refill_end_key            (ctx_end_key[i]),
+        .ctx_refill_cap_valid          (ctx_cap_valid[i]),
+        .ctx_refill_entries            (ctx_entries[i]),
+        .ctx_refill_ready              (ctx_ready[i]),
+        .ctx_refill_known              (ctx_known[i]),
+        .ctx_refill_level0             (ctx_level0[i]),
+        .ctx_refill_level1             (ctx_level1[i]),
+        .ctx_refill_unread_valid       (ctx_unread_valid[i]),
+        .ctx_refill_unread_key         (ctx_unread_key[i])
+    );
+  end
+
+endmodule

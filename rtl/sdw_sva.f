@@ -1,0 +1,12 @@
+// =============================================================================
+// sdw_sva.f : bound checkers, read after sdw.f
+// =============================================================================
+rtl/sva/sdw_fifo_sva.sv
+rtl/sva/sdw_ingress_sva.sv
+rtl/sva/sdw_ordtab_sva.sv
+rtl/sva/sdw_ladder_sva.sv
+rtl/sva/sdw_deep_sva.sv
+rtl/sva/sdw_sched_sva.sv
+rtl/sva/sdw_ovf_sva.sv
+rtl/sva/sdw_egress_sva.sv
+rtl/sva/sdw_regs_sva.sv

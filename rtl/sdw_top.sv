@@ -1,0 +1,318 @@
+// =============================================================================
+// sdw_top.sv : Sandalwood-OBB order-book builder top level
+// =============================================================================
+
+module sdw_top
+  import sdw_pkg::*;
+(
+  input  logic                clk,
+  input  logic                rst_n,
+
+  input  logic                s_axis_tvalid,
+  output logic                s_axis_tready,
+  input  logic [BeatW-1:0]    s_axis_tdata,
+
+  output logic                m_axis_tvalid,
+  input  logic                m_axis_tready,
+  output logic [BeatW-1:0]    m_axis_tdata,
+  output logic                m_axis_tlast,
+
+  input  logic                psel,
+  input  logic                penable,
+  input  logic                pwrite,
+  input  logic [ApbAddrW-1:0] paddr,
+  input  logic [ApbDataW-1:0] pwdata,
+  input  logic [3:0]          pstrb,
+  input  logic [2:0]          pprot,
+  output logic                pready,
+  output logic [ApbDataW-1:0] prdata,
+  output logic                pslverr,
+
+  output logic                irq
+);
+
+  // ---------------------------------------------------------------------------
+  // Interconnect
+  // ---------------------------------------------------------------------------
+  logic                  ordtab_ingress_init_done;
+  logic                  egress_ingress_room;
+  logic                  ingress_egress_start;
+  logic                  ingress_ordtab_valid_s0;
+  event_t                ingress_ordtab_event_s0;
+  epoch_t [NumBooks-1:0] ingress_epochs;
+  stale_req_t            ordtab_ingress_stale;
+  stale_req_t            sched_ingress_stale;
+  logic [NumBooks-1:0]   ingress_regs_stale;
+  logic                  ingress_regs_accept;
+  logic                  ingress_regs_clear_wait;
+  logic [NumBooks-1:0]   ordtab_ingress_clear_block;
+  logic [15:0]           ordtab_regs_scrub_passes;
+
+  logic                  ordtab_sched_sel_valid_s2;
+  book_t                 ordtab_sched_sel_book_s2;
+  logic                  ordtab_sched_valid_s3;
+  level_event_t          ordtab_sched_event_s3;
+  logic [StashIdxW:0]    ordtab_regs_stash_count;
+
+  logic                  sched_ladder_sel_valid_s2;
+  book_t                 sched_ladder_sel_book_s2;
+  logic                  sched_ladder_op_valid_s3;
+  ladder_op_t            sched_ladder_op_s3;
+  logic                  sched_ladder_commit_s3;
+  ladder_result_t        ladder_sched_result_s4;
+  ladder_status_t [NumBookSides-1:0] ladder_sched_status;
+
+  logic                  sched_egress_valid_s6;
+  event_done_t           sched_egress_done_s6;
+  logic                  sched_regs_refill;
+
+  record_report_t        egress_regs_report;
+
+  // Level store
+  logic          sched_deep_a_valid_s4;
+  logic          sched_deep_a_clear_s4;
+  book_side_t    sched_deep_a_side_s4;
+  level_change_t sched_deep_a_change_s4;
+  logic          sched_deep_a_store_s4;
+  qty_t          sched_deep_a_qty_s4;
+  count_t        sched_deep_a_count_s4;
+  qty_t          deep_sched_a_qty_s5;
+  count_t        deep_sched_a_count_s5;
+  logic          deep_sched_a_wrap_s5;
+  logic          sched_deep_b_valid_s4;
+  book_side_t    sched_deep_b_side_s4;
+  level_change_t sched_deep_b_change_s4;
+  logic          sched_deep_b_store_s4;
+  qty_t          sched_deep_b_qty_s4;
+  count_t        sched_deep_b_count_s4;
+  qty_t          deep_sched_b_qty_s6;
+  count_t        deep_sched_b_count_s6;
+  logic          deep_sched_b_wrap_s6;
+  logic          sched_deep_find_valid_f0;
+  logic [2:0]    sched_deep_find_tag_f0;
+  book_side_t    sched_deep_find_side_f0;
+  key_t          sched_deep_find_key_f0;
+  key_t          sched_deep_find_anchor_f0;
+  logic          deep_sched_find_valid_f3;
+  logic [2:0]    deep_sched_find_tag_f3;
+  logic [2:0]    deep_sched_find_num_f3;
+  logic          deep_sched_find_exhausted_f3;
+  key_t [3:0]    deep_sched_find_keys_f3;
+  logic          sched_deep_read_valid;
+  book_side_t    sched_deep_read_side;
+  key_t          sched_deep_read_key;
+  logic          sched_deep_read_forward;
+  logic          deep_sched_read_grant;
+  logic          deep_sched_read_valid_r1;
+  book_side_t    deep_sched_read_side_r1;
+  key_t          deep_sched_read_key_r1;
+  qty_t          deep_sched_read_qty_r1;
+  count_t        deep_sched_read_count_r1;
+
+  // ---------------------------------------------------------------------------
+  // Ingress
+  // ---------------------------------------------------------------------------
+  sdw_ingress u_ingress (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .s_axis_tvalid            (s_axis_tvalid),
+    .s_axis_tready            (s_axis_tready),
+    .s_axis_tdata             (s_axis_tdata),
+    .ordtab_ingress_init_done   (ordtab_ingress_init_done),
+    .ordtab_ingress_clear_block (ordtab_ingress_clear_block),
+    .egress_ingress_room      (egress_ingress_room),
+    .ingress_egress_start     (ingress_egress_start),
+    .ingress_ordtab_valid_s0  (ingress_ordtab_valid_s0),
+    .ingress_ordtab_event_s0  (ingress_ordtab_event_s0),
+    .ingress_epochs           (ingress_epochs),
+    .ordtab_ingress_stale     (ordtab_ingress_stale),
+    .sched_ingress_stale      (sched_ingress_stale),
+    .ingress_regs_stale       (ingress_regs_stale),
+    .ingress_regs_accept      (ingress_regs_accept),
+    .ingress_regs_clear_wait  (ingress_regs_clear_wait)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Order table
+  // ---------------------------------------------------------------------------
+  sdw_ordtab u_ordtab (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .ingress_ordtab_valid_s0   (ingress_ordtab_valid_s0),
+    .ingress_ordtab_event_s0   (ingress_ordtab_event_s0),
+    .ingress_ordtab_epochs     (ingress_epochs),
+    .ordtab_ingress_init_done  (ordtab_ingress_init_done),
+    .ordtab_ingress_stale      (ordtab_ingress_stale),
+    .ordtab_sched_sel_valid_s2 (ordtab_sched_sel_valid_s2),
+    .ordtab_sched_sel_book_s2  (ordtab_sched_sel_book_s2),
+    .ordtab_sched_valid_s3     (ordtab_sched_valid_s3),
+    .ordtab_sched_event_s3     (ordtab_sched_event_s3),
+    .ordtab_regs_stash_count   (ordtab_regs_stash_count),
+    .ordtab_ingress_clear_block(ordtab_ingress_clear_block),
+    .ordtab_regs_scrub_passes  (ordtab_regs_scrub_passes)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Level pipeline
+  // ---------------------------------------------------------------------------
+  sdw_sched u_sched (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .ordtab_sched_sel_valid_s2    (ordtab_sched_sel_valid_s2),
+    .ordtab_sched_sel_book_s2     (ordtab_sched_sel_book_s2),
+    .ordtab_sched_valid_s3        (ordtab_sched_valid_s3),
+    .ordtab_sched_event_s3        (ordtab_sched_event_s3),
+    .sched_ladder_sel_valid_s2    (sched_ladder_sel_valid_s2),
+    .sched_ladder_sel_book_s2     (sched_ladder_sel_book_s2),
+    .sched_ladder_op_valid_s3     (sched_ladder_op_valid_s3),
+    .sched_ladder_op_s3           (sched_ladder_op_s3),
+    .sched_ladder_commit_s3       (sched_ladder_commit_s3),
+    .ladder_sched_result_s4       (ladder_sched_result_s4),
+    .ladder_sched_status          (ladder_sched_status),
+    .sched_deep_a_valid_s4        (sched_deep_a_valid_s4),
+    .sched_deep_a_clear_s4        (sched_deep_a_clear_s4),
+    .sched_deep_a_side_s4         (sched_deep_a_side_s4),
+    .sched_deep_a_change_s4       (sched_deep_a_change_s4),
+    .sched_deep_a_store_s4        (sched_deep_a_store_s4),
+    .sched_deep_a_qty_s4          (sched_deep_a_qty_s4),
+    .sched_deep_a_count_s4        (sched_deep_a_count_s4),
+    .deep_sched_a_qty_s5          (deep_sched_a_qty_s5),
+    .deep_sched_a_count_s5        (deep_sched_a_count_s5),
+    .deep_sched_a_wrap_s5         (deep_sched_a_wrap_s5),
+    .sched_deep_b_valid_s4        (sched_deep_b_valid_s4),
+    .sched_deep_b_side_s4         (sched_deep_b_side_s4),
+    .sched_deep_b_change_s4       (sched_deep_b_change_s4),
+    .sched_deep_b_store_s4        (sched_deep_b_store_s4),
+    .sched_deep_b_qty_s4          (sched_deep_b_qty_s4),
+    .sched_deep_b_count_s4        (sched_deep_b_count_s4),
+    .deep_sched_b_qty_s6          (deep_sched_b_qty_s6),
+    .deep_sched_b_count_s6        (deep_sched_b_count_s6),
+    .deep_sched_b_wrap_s6         (deep_sched_b_wrap_s6),
+    .sched_deep_find_valid_f0     (sched_deep_find_valid_f0),
+    .sched_deep_find_tag_f0       (sched_deep_find_tag_f0),
+    .sched_deep_find_side_f0      (sched_deep_find_side_f0),
+    .sched_deep_find_key_f0       (sched_deep_find_key_f0),
+    .sched_deep_find_anchor_f0    (sched_deep_find_anchor_f0),
+    .deep_sched_find_valid_f3     (deep_sched_find_valid_f3),
+    .deep_sched_find_tag_f3       (deep_sched_find_tag_f3),
+    .deep_sched_find_num_f3       (deep_sched_find_num_f3),
+    .deep_sched_find_exhausted_f3 (deep_sched_find_exhausted_f3),
+    .deep_sched_find_keys_f3      (deep_sched_find_keys_f3),
+    .sched_deep_read_valid        (sched_deep_read_valid),
+    .sched_deep_read_side         (sched_deep_read_side),
+    .sched_deep_read_key          (sched_deep_read_key),
+    .sched_deep_read_forward      (sched_deep_read_forward),
+    .deep_sched_read_grant        (deep_sched_read_grant),
+    .deep_sched_read_valid_r1     (deep_sched_read_valid_r1),
+    .deep_sched_read_side_r1      (deep_sched_read_side_r1),
+    .deep_sched_read_key_r1       (deep_sched_read_key_r1),
+    .deep_sched_read_qty_r1       (deep_sched_read_qty_r1),
+    .deep_sched_read_count_r1     (deep_sched_read_count_r1),
+    .sched_egress_valid_s6        (sched_egress_valid_s6),
+    .sched_egress_done_s6         (sched_egress_done_s6),
+    .sched_ingress_stale          (sched_ingress_stale),
+    .sched_regs_refill            (sched_regs_refill)
+  );
+
+  sdw_deep u_deep (
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .sched_deep_a_valid_s4        (sched_deep_a_valid_s4),
+    .sched_deep_a_clear_s4        (sched_deep_a_clear_s4),
+    .sched_deep_a_side_s4         (sched_deep_a_side_s4),
+    .sched_deep_a_change_s4       (sched_deep_a_change_s4),
+    .sched_deep_a_store_s4        (sched_deep_a_store_s4),
+    .sched_deep_a_qty_s4          (sched_deep_a_qty_s4),
+    .sched_deep_a_count_s4        (sched_deep_a_count_s4),
+    .deep_sched_a_qty_s5          (deep_sched_a_qty_s5),
+    .deep_sched_a_count_s5        (deep_sched_a_count_s5),
+    .deep_sched_a_wrap_s5         (deep_sched_a_wrap_s5),
+    .sched_deep_b_valid_s4        (sched_deep_b_valid_s4),
+    .sched_deep_b_side_s4         (sched_deep_b_side_s4),
+    .sched_deep_b_change_s4       (sched_deep_b_change_s4),
+    .sched_deep_b_store_s4        (sched_deep_b_store_s4),
+    .sched_deep_b_qty_s4          (sched_deep_b_qty_s4),
+    .sched_deep_b_count_s4        (sched_deep_b_count_s4),
+    .deep_sched_b_qty_s6          (deep_sched_b_qty_s6),
+    .deep_sched_b_count_s6        (deep_sched_b_count_s6),
+    .deep_sched_b_wrap_s6         (deep_sched_b_wrap_s6),
+    .sched_deep_find_valid_f0     (sched_deep_find_valid_f0),
+    .sched_deep_find_tag_f0       (sched_deep_find_tag_f0),
+    .sched_deep_find_side_f0      (sched_deep_find_side_f0),
+    .sched_deep_find_key_f0       (sched_deep_find_key_f0),
+    .sched_deep_find_anchor_f0    (sched_deep_find_anchor_f0),
+    .deep_sched_find_valid_f3     (deep_sched_find_valid_f3),
+    .deep_sched_find_tag_f3       (deep_sched_find_tag_f3),
+    .deep_sched_find_num_f3       (deep_sched_find_num_f3),
+    .deep_sched_find_exhausted_f3 (deep_sched_find_exhausted_f3),
+    .deep_sched_find_keys_f3      (deep_sched_find_keys_f3),
+    .sched_deep_read_valid        (sched_deep_read_valid),
+    .sched_deep_read_side         (sched_deep_read_side),
+    .sched_deep_read_key          (sched_deep_read_key),
+    .sched_deep_read_forward      (sched_deep_read_forward),
+    .deep_sched_read_grant        (deep_sched_read_grant),
+    .deep_sched_read_valid_r1     (deep_sched_read_valid_r1),
+    .deep_sched_read_side_r1      (deep_sched_read_side_r1),
+    .deep_sched_read_key_r1       (deep_sched_read_key_r1),
+    .deep_sched_read_qty_r1       (deep_sched_read_qty_r1),
+    .deep_sched_read_count_r1     (deep_sched_read_count_r1)
+  );
+
+  sdw_ladder u_ladder (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .sched_ladder_sel_valid_s2 (sched_ladder_sel_valid_s2),
+    .sched_ladder_sel_book_s2  (sched_ladder_sel_book_s2),
+    .sched_ladder_op_valid_s3  (sched_ladder_op_valid_s3),
+    .sched_ladder_op_s3        (sched_ladder_op_s3),
+    .sched_ladder_commit_s3    (sched_ladder_commit_s3),
+    .ladder_sched_result_s4    (ladder_sched_result_s4),
+    .ladder_sched_status       (ladder_sched_status)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Egress
+  // ---------------------------------------------------------------------------
+  sdw_egress u_egress (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .sched_egress_valid_s6 (sched_egress_valid_s6),
+    .sched_egress_done_s6  (sched_egress_done_s6),
+    .ingress_egress_start  (ingress_egress_start),
+    .egress_ingress_room   (egress_ingress_room),
+    .m_axis_tvalid         (m_axis_tvalid),
+    .m_axis_tready         (m_axis_tready),
+    .m_axis_tdata          (m_axis_tdata),
+    .m_axis_tlast          (m_axis_tlast),
+    .egress_regs_report    (egress_regs_report)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+  sdw_regs u_regs (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .psel                     (psel),
+    .penable                  (penable),
+    .pwrite                   (pwrite),
+    .paddr                    (paddr),
+    .pwdata                   (pwdata),
+    .pstrb                    (pstrb),
+    .pprot                    (pprot),
+    .pready                   (pready),
+    .prdata                   (prdata),
+    .pslverr                  (pslverr),
+    .irq                      (irq),
+    .ordtab_ingress_init_done (ordtab_ingress_init_done),
+    .ingress_regs_stale       (ingress_regs_stale),
+    .ingress_epochs           (ingress_epochs),
+    .ingress_regs_accept      (ingress_regs_accept),
+    .egress_regs_report       (egress_regs_report),
+    .sched_regs_refill        (sched_regs_refill),
+    .ordtab_regs_stash_count  (ordtab_regs_stash_count),
+    .ordtab_regs_scrub_passes (ordtab_regs_scrub_passes),
+    .ingress_regs_clear_wait  (ingress_regs_clear_wait)
+  );
+
+endmodule

@@ -1,0 +1,133 @@
+// =============================================================================
+// sdw_sched_sva.sv : level pipeline pass and record checks
+// =============================================================================
+
+module sdw_sched_sva
+  import sdw_pkg::*;
+#(
+    parameter int unsigned NumContexts = 8,
+    parameter int unsigned MaxPerSide  = 4
+) (
+    // The checker reads only some fields of the shared records
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         phase_odd_q,
+    input logic                         ordtab_sched_valid_s3,
+    input logic                         sched_ladder_sel_valid_s2,
+    input logic                         sched_ladder_op_valid_s3,
+    input ladder_op_t                   sched_ladder_op_s3,
+    input logic                         refill_sel_valid,
+    input logic                         refill_op_valid,
+    input logic                         valid_s6,
+    input logic                         sched_egress_valid_s6,
+    input logic                         sched_deep_find_valid_f0,
+    input logic       [NumContexts-1:0] refill_active,
+    input logic       [NumContexts-1:0] refill_head,
+    input book_side_t [NumContexts-1:0] refill_side
+    // verilator lint_on UNUSEDSIGNAL
+);
+
+  // ---------------------------------------------------------------------------
+  // Ladder passes
+  // ---------------------------------------------------------------------------
+  event_pass_odd :
+  assert property (@(posedge clk) disable iff (!rst_n) ordtab_sched_valid_s3 |-> phase_odd_q);
+
+  append_pass_even :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_op_valid |-> !phase_odd_q);
+
+  one_pass_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ordtab_sched_valid_s3 && refill_op_valid));
+
+  pass_kind_matches_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_ladder_op_valid_s3 |->
+      (phase_odd_q ? (sched_ladder_op_s3.kind inside {LadEvent, LadClear}) :
+                     (sched_ladder_op_s3.kind == LadAppend)));
+
+  append_follows_select :
+  assert property (@(posedge clk) disable iff (!rst_n) refill_op_valid |-> $past(
+      refill_sel_valid && phase_odd_q
+  ));
+
+  search_even :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_deep_find_valid_f0 |-> !phase_odd_q);
+
+  // ---------------------------------------------------------------------------
+  // Refills in flight per book-side
+  // ---------------------------------------------------------------------------
+  logic        [NumBookSides-1:0] side_count_ok;
+  logic        [NumBookSides-1:0] side_head_ok;
+  int unsigned                    side_count    [NumBookSides];
+  int unsigned                    side_heads    [NumBookSides];
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      side_count[s] = 0;
+      side_heads[s] = 0;
+      for (int i = 0; i < NumContexts; i++) begin
+        if (refill_active[i] && (refill_side[i] == book_side_t'(s))) begin
+          side_count[s] = side_count[s] + 1;
+          if (refill_head[i]) side_heads[s] = side_heads[s] + 1;
+        end
+      end
+      side_count_ok[s] = side_count[s] <= MaxPerSide;
+      side_head_ok[s]  = side_heads[s] <= 1;
+    end
+  end
+
+  refill_chain_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) &side_count_ok);
+
+  one_refill_head_per_side :
+  assert property (@(posedge clk) disable iff (!rst_n) &side_head_ok);
+
+  // ---------------------------------------------------------------------------
+  // One done bundle per event
+  // ---------------------------------------------------------------------------
+  logic [2:0] outstanding_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else begin
+      outstanding_q <= outstanding_q + 3'(ordtab_sched_valid_s3) - 3'(sched_egress_valid_s6);
+    end
+  end
+
+  done_after_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_egress_valid_s6 |-> (outstanding_q != '0));
+
+  outstanding_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 3'd2);
+
+  done_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ordtab_sched_valid_s3 |-> ##3 (sched_egress_valid_s6 || valid_s6));
+
+  late_done_next :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |=> sched_egress_valid_s6);
+
+endmodule
+
+bind sdw_sched sdw_sched_sva #(
+    .NumContexts(NumContexts)
+) u_sdw_sched_sva (
+    .clk                      (clk),
+    .rst_n                    (rst_n),
+    .phase_odd_q              (phase_odd_q),
+    .ordtab_sched_valid_s3    (ordtab_sched_valid_s3),
+    .sched_ladder_sel_valid_s2(sched_ladder_sel_valid_s2),
+    .sched_ladder_op_valid_s3 (sched_ladder_op_valid_s3),
+    .sched_ladder_op_s3       (sched_ladder_op_s3),
+    .refill_sel_valid         (refill_sel_valid),
+    .refill_op_valid          (refill_op_valid),
+    .valid_s6                 (valid_s6),
+    .sched_egress_valid_s6    (sched_egress_valid_s6),
+    .sched_deep_find_valid_f0 (sched_deep_find_valid_f0),
+    .refill_active            (u_refill.ctx_active),
+    .refill_head              (u_refill.head_flags),
+    .refill_side              (u_refill.side_flags)
+);
