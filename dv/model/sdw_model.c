@@ -1098,9 +1098,11 @@ unsigned sdw_model_counter(int offset)
   case REG_CNT_SLIDE:
     return sliding_on ? model->cnt_slide : 0;
   case REG_SNAP_STATUS:
-  case REG_SCRUB_STATUS:
   case REG_CNT_SNAPSHOT:
     return 0;
+  case REG_SCRUB_STATUS:
+    /* Completed scrubber passes depend on timing */
+    return SDW_UNMODELED;
   default:
     break;
   }
