@@ -1,0 +1,101 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run.sh : build and run the top-level tests
+# =============================================================================
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${BUILD_DIR:-$root/build/tb}
+jobs=${JOBS:-8}
+vroot=$(verilator --getenv VERILATOR_ROOT)
+
+# Fixed seed of every test
+declare -A seeds=(
+  [uc1_mixed]=1
+  [drain]=2
+  [modify_stream]=3
+  [errors]=4
+  [corners]=5
+  [backpressure]=6
+  [burst]=7
+  [reset]=8
+  [fill]=9
+)
+order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
+tests=${TESTS:-$order}
+
+cd "$root"
+mkdir -p "$build/logs"
+
+# A test that cannot be built counts as failed
+fail_all() {
+  local count=0
+  for test in $tests; do
+    printf 'FAIL  %-14s %s\n' "$test" "$1"
+    count=$((count + 1))
+  done
+  echo "top: 0 passed, $count failed"
+  exit 1
+}
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+[ -f rtl/sdw.f ] && [ -f rtl/sdw_sva.f ] || fail_all "file list missing"
+rtl_files="-f rtl/sdw.f -f rtl/sdw_sva.f"
+
+# The model object is not a make dependency of the binary, so relink always
+rm -f "$build/obj/tb_top"
+
+gcc -O2 -std=gnu11 -Wall -DSDW_DPI -I"$vroot/include/vltstd" -Idv/model \
+  -c dv/model/sdw_model.c -o "$build/sdw_model.o" || fail_all "model build failed"
+
+# shellcheck disable=SC2086
+if ! verilator --binary --timing -j "$jobs" --assert \
+  --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
+  --top-module tb_top -Mdir "$build/obj" -o tb_top -MAKEFLAGS "OPT_FAST=-O2" \
+  $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
+  > "$build/logs/build.log" 2>&1; then
+  grep -m 20 '%Error' "$build/logs/build.log"
+  fail_all "build failed, see $build/logs/build.log"
+fi
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+run_one() {
+  local test=$1 seed=$2
+  local start=$SECONDS
+  rm -f "$build/logs/$test.log" "$build/logs/$test.rc"
+  timeout "${TEST_TIMEOUT:-900}" "$build/obj/tb_top" +test="$test" +seed="$seed" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" ${EXTRA_ARGS:-} \
+    > "$build/logs/$test.log" 2>&1
+  echo $? > "$build/logs/$test.rc"
+  echo $((SECONDS - start)) > "$build/logs/$test.time"
+}
+
+for test in $tests; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+  run_one "$test" "${seeds[$test]:-1}" &
+done
+wait
+
+passed=0
+failed=0
+for test in $tests; do
+  log="$build/logs/$test.log"
+  rc=$(cat "$build/logs/$test.rc" 2>/dev/null || echo 1)
+  result=$(grep -m1 '^RESULT ' "$log" 2>/dev/null)
+  seconds=$(cat "$build/logs/$test.time" 2>/dev/null || echo "?")
+  if [ "$rc" = 0 ] && [[ "$result" == *" PASS" ]]; then
+    passed=$((passed + 1))
+    printf 'PASS  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
+  else
+    failed=$((failed + 1))
+    [ -z "$result" ] && result="no result line, exit $rc"
+    printf 'FAIL  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
+  fi
+done
+
+echo "top: $passed passed, $failed failed"
+[ "$failed" = 0 ]
