@@ -65,3 +65,28 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow directory"; exit 1; }
+	@mkdir -p $(SYNTH_WORK)
+	@echo "synth: OpenROAD flow on $(TOP), ASAP7 (log in $(BUILD)/synth/flow.log)"
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
+	  DESIGN_NAME=$(TOP) synth-report > $(SYNTH_WORK)/flow.log 2>&1 || { \
+	  tail -n 30 $(SYNTH_WORK)/flow.log; echo "synth: failed"; exit 1; }
+	@syn/report.sh $(SYNTH_WORK)/reports/asap7/$(TOP)/base
+
+# -----------------------------------------------------------------------------
+# Mutants
+# -----------------------------------------------------------------------------
+.PHONY: mutants
+
+mutants:
+	@echo "mutants: scripts/mutants_run.sh (copies and logs in $(BUILD)/mutants)"
+	@scripts/mutants_run.sh

@@ -1,0 +1,47 @@
+# =============================================================================
+# config.mk : OpenROAD flow settings for ASAP7
+# =============================================================================
+
+SDW_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM           = asap7
+export DESIGN_NAME       ?= sdw_top
+export VERILOG_FILES     ?= $(addprefix $(SDW_ROOT)/,$(shell grep -v '^//' $(SDW_ROOT)/rtl/sdw.f))
+export VERILOG_DEFINES    = -D SDW_ASAP7_MACROS
+export SDC_FILE           = $(SDW_ROOT)/syn/constraint.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+
+# Map with the abc area script. The speed script took about three times as
+# long per cell on the order table.
+export ABC_AREA           = 1
+
+# The platform adder map places HAxp5 cells, which its own dont-use list
+# excludes, so adders are left to abc.
+export ADDER_MAP_FILE     =
+
+# -----------------------------------------------------------------------------
+# RAM macros
+# -----------------------------------------------------------------------------
+SDW_MACROS                = fakeram7_2048x39 fakeregfile_128x64
+
+export ADDITIONAL_LEFS    = $(foreach macro,$(SDW_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS    = $(foreach macro,$(SDW_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY    = fake.*
+export MACRO_PLACE_HALO   = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+# The macro libraries carry one corner only, so both corners load them.
+export CORNER             = WC
+export CORNERS            = WC BC
+export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# =============================================================================
+# report.sh : synthesis figures from the flow reports
+# =============================================================================
+set -euo pipefail
+
+reports=${1:?usage: report.sh REPORTS_DIR}
+stat_file=$reports/synth_stat.txt
+timing_file=$reports/1_Post_synthesis.rpt
+
+fail() {
+  echo "report: $*" >&2
+  exit 1
+}
+
+for file in "$stat_file" "$timing_file"; do
+  [[ -s $file ]] || fail "missing or empty $file"
+done
+
+# -----------------------------------------------------------------------------
+# Cell, flop and macro counts
+# -----------------------------------------------------------------------------
+cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$stat_file")
+flops=$(awk '$3 ~ /^DFF.*_ASAP7_/ { sum += $1; found = 1 } END { if (found) print sum }' "$stat_file")
+macros=$(awk '$3 ~ /^fake(ram|regfile)/ { sum += $1 } END { print sum + 0 }' "$stat_file")
+
+[[ $cells =~ ^[0-9]+$ ]] || fail "no cell count in $stat_file"
+[[ $flops =~ ^[0-9]+$ ]] || fail "no flop count in $stat_file"
+
+# -----------------------------------------------------------------------------
+# Worst setup slack and its path
+# -----------------------------------------------------------------------------
+worst=$(awk '$1 == "worst" && $2 == "slack" && $3 == "max" { print $4; exit }' "$timing_file")
+[[ $worst =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "no worst setup slack in $timing_file"
+
+# Every max path of the report, one line each: slack, corner, start, end
+paths=$(awk '
+  /report_checks -path_delay max$/ { inside = 1; next }
+  /report_checks/                  { inside = 0 }
+  !inside                          { next }
+  $1 == "Startpoint:"              { start = $2 }
+  $1 == "Endpoint:"                { end = $2 }
+  $1 == "Corner:"                  { corner = $2 }
+  $2 == "slack"                    { print $1, corner, start, end }
+' "$timing_file")
+[[ -n $paths ]] || fail "no max path in $timing_file"
+
+read -r path_slack corner start end < <(sort -g -k1,1 <<< "$paths" | head -n 1)
+
+# The listed worst path must be the one behind the worst slack
+awk -v a="$path_slack" -v b="$worst" 'BEGIN { d = a - b; exit !(d < 0.01 && d > -0.01) }' ||
+  fail "worst path slack $path_slack does not match worst slack $worst"
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+printf '%-20s %s\n' \
+  "cells"             "$cells" \
+  "flops"             "$flops" \
+  "macros"            "$macros" \
+  "worst setup slack" "$worst ps (corner ${corner:-none})" \
+  "worst path start"  "$start" \
+  "worst path end"    "$end"
