@@ -481,7 +481,9 @@ word-aligned byte address. ``pready`` is high in the access phase, so every
 access takes two cycles. An access to an unmapped address returns
 ``pslverr`` high and reads 0. Writes to read-only registers are ignored
 without error. Byte strobes apply to every write, including W1C and
-COUNTER_CLEAR. An address that is not word-aligned is unmapped. The register map is
+COUNTER_CLEAR. An address that is not word-aligned is unmapped. A read
+returns the value the register holds in the cycle of the access phase. Unused
+bits and write-only registers read 0. The register map is
 given in the table below. Registers marked *planned* read 0 and ignore writes
 until their feature is built.
 
@@ -537,7 +539,7 @@ first cycle after reset. Every book starts empty, valid, disarmed and at epoch
 0. The level store and leaf bitmap need no initialization.
 
 Reset is asynchronous on assertion and must be released synchronously to
-``clk``. A reset in the middle of traffic drops every event in flight and every
+``clk`` by a synchronizer outside the block. A reset in the middle of traffic drops every event in flight and every
 record not yet sent.
 
 Shared Resources
