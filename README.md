@@ -1,0 +1,77 @@
+# Sandalwood-OBB
+
+Sandalwood-OBB is a market-by-order order-book builder in SystemVerilog. It
+builds 16 futures books holding up to 32,768 live orders from one stream of
+normalized exchange events, and publishes one record per event with the top of
+book and the levels the event changed. It runs on one 400 MHz clock, starts
+one event every 2 cycles, and keeps the best 34 levels of every book side in a
+register ladder and every level of a 4,096-tick window in SRAM.
+
+```
+             +-----------+   +------------+   +-------------------------+   +-----------+
+ s_axis ---->|  ingress  |-->|   ordtab   |-->|  sched / ladder / deep  |-->|  egress   |----> m_axis
+ (256-bit    | sequence, |   | 2 x 8,192  |   | one ladder pass a cycle |   | records,  |      (256-bit
+  events)    | stale,    |   | sets x 4   |   | store read-modify-write |   | output    |       records)
+             | epochs    |   | + stash,   |   | find-next and refills   |   | queue     |
+             +-----------+   | scrubber   |   +-------------------------+   +-----------+
+                             +------------+
+ APB ------> regs (status, stale bits, sticky errors, counters, irq)
+```
+
+## Features
+
+- AXI4-Stream input of one 256-bit event per beat (add, modify, delete,
+  execute, book clear) and output of one- or two-beat event records.
+- Per-book sequence check, stale marking on gaps and errors, and a book clear
+  in one event by a per-book epoch.
+- Order table of two single-port halves of 8,192 sets of four ways with
+  two-choice placement, a 16-entry stash, write forwarding for back-to-back
+  events, and a background scrubber that makes epochs safe to reuse.
+- Register ladder of 32 published and 2 reserve levels per book side, with one
+  compare-and-shift pass per cycle. A price-changing modify is one pass.
+- Level store and two-level occupancy bitmap for a 4,096-key window per book
+  side, with find-next returning up to four keys in 3 cycles and refills
+  patched by the events that pass them.
+- APB4 registers with sticky errors, counters and an interrupt, and a C
+  register header in `sw/sdw_regs.h`.
+
+The block's behaviour at its ports is specified in `doc/interface.rst`, the
+internal pipeline in `doc/microarchitecture.rst`, the review findings in
+`doc/design_review.rst`, the tests in `doc/test_plan.rst`, and what is not
+built or not met in `doc/known_issues.rst`. Anchor sliding, the snapshot walk
+and the connection of the overflow store are not built yet.
+
+## Running
+
+The tools are Verilator 5.052, slang, Yosys with its slang front end, and gcc.
+The test command is:
+
+```
+make lint test elab
+```
+
+`make lint` runs Verilator `-Wall` and slang on the shipped design, `make test`
+runs every unit test and the top-level tests and ends with
+`test: N passed, N failed`, and `make elab` reads the whole design into Yosys
+and fails on any latch, combinational loop or undriven net. `.ci/run` installs
+what is missing and runs the same command.
+
+## Measured results
+
+The figures below come from `make test` (top-level tests in `dv/tb`, unit
+tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
+compared bit for bit with the C reference model.
+
+| Result                                               | Target            | Measured                     |
+|------------------------------------------------------|-------------------|------------------------------|
+| Events in the mixed 16-book test                     | 1,000,000         | 1,000,000, all records exact |
+| Accept-to-record latency, input at one per 2 cycles  | at most 10 cycles | 9 cycles                     |
+| Latency of a back-to-back input burst                | at most 10 cycles | 10 cycles                    |
+| Offered beats held off at one event per 2 cycles     | none              | none                         |
+| Cycles with an empty ladder while the side has levels, 500-level drain | none | none (`levelpipe` unit test) |
+| Modify stream, one per 2 cycles, latency             | at most 10 cycles | 8 cycles                     |
+| Orders placed without a stash overflow               | 32,768            | 32,768                       |
+| Scrubber pass at full event rate                     | none stated       | 25,320 to 54,444 cycles      |
+
+Synthesis, layout, coverage, formal proofs and mutation runs are not part of
+this release's measured results (see `doc/known_issues.rst`).
