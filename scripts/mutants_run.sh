@@ -142,6 +142,10 @@ run_test() {
     return
   fi
   (cd "$copy" && timeout "$limit" bash "$script" < /dev/null > "$log" 2>&1) || status=$?
+  if [[ $status -eq 124 ]]; then
+    echo "time-out after $limit s"
+    return
+  fi
   if [[ ! -x $copy/$(test_binary "$name") ]]; then
     echo "build-error $(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$name")"/build.log \
       "$copy/$(test_folder "$name")"/logs/build.log "$log" 2>/dev/null | head -n 1 | cut -c1-160)"
@@ -149,10 +153,6 @@ run_test() {
   fi
   if [[ $status -eq 0 ]]; then
     echo "pass"
-    return
-  fi
-  if [[ $status -eq 124 ]]; then
-    echo "time-out after $limit s"
     return
   fi
   local hit
@@ -188,7 +188,7 @@ baseline_passes() {
 # Runs the catching tests in order and stops at the first kill
 mutant_job() {
   local mutant=$1 tests=$2 copy=$work/$mutant
-  local outcome="" verdict test
+  local outcome="" passed="" skipped="" verdict test
   make_copy "$copy"
   if ! reason=$(apply_row "$mutant" "$copy"); then
     printf 'does not apply, %s\n' "$reason" > "$work/$mutant.result"
@@ -196,7 +196,7 @@ mutant_job() {
   fi
   for test in ${tests//,/ }; do
     if ! baseline_passes "$test"; then
-      outcome=${outcome:-"not run, $test fails unmutated"}
+      skipped="$skipped, $test not run as it fails unmutated"
       continue
     fi
     verdict=$(run_test "$test" "$copy" "$work/$mutant.$test.log")
@@ -205,16 +205,21 @@ mutant_job() {
         outcome="killed by $test${verdict#killed}"
         break
         ;;
-      pass) outcome="survived $tests" ;;
+      pass) passed="$passed $test" ;;
       build-error*)
-        outcome="build error${verdict#build-error}"
+        outcome="not run, build error${verdict#build-error}"
         break
         ;;
-      *)
-        outcome=${outcome:-"not run, $test $verdict"}
-        ;;
+      *) skipped="$skipped, $test $verdict" ;;
     esac
   done
+
+  # A row survives only when every test it could run passed
+  if [[ -z $outcome && -n $passed ]]; then
+    outcome="survived${passed}${skipped}"
+  elif [[ -z $outcome ]]; then
+    outcome="not run${skipped}"
+  fi
   printf '%s\n' "$outcome" > "$work/$mutant.result"
 }
 
