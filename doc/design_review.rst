@@ -122,7 +122,8 @@ and the case is in the test plan.
      - High
      - The window is 4,096 keys, so at least 3,584 ticks behind the touch are
        held.
-     - ``corners`` top-level test (level 2,047 ticks behind the touch)
+     - ``corners`` top-level test (an order moved 3,000 ticks behind the
+       touch)
    * - S4
      - 8,192 sets of four ways with two-choice placement cannot hold 32,768
        orders.
@@ -136,7 +137,8 @@ and the case is in the test plan.
      - High
      - Stale requests carry the event's epoch and ingress ignores old ones.
        Each unit that raises an error keeps its own stale flag in book order.
-     - ``errors`` top-level test
+     - ``errors`` top-level test (an error in each unit followed at once by
+       the book's next event or clear)
    * - S6
      - A price-changing modify takes two issue slots, so its record is late
        and a modify stream starves refills.

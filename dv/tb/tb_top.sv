@@ -736,6 +736,43 @@ module tb_top;
     end
   endfunction
 
+  // An error, then the book's next event or clear in the very next slot. The
+  // error's stale request reaches ingress after the clear has started, and
+  // the event right behind an error must still be dropped.
+  function automatic void late_error_rows();
+    int p;
+
+    p = base_price(12);
+    directed.add(12, 0, order_id(12, 1), p, 10);
+    directed.delete_order(12, order_id(12, 99));
+    directed.clear(12);
+    directed.add(12, 0, order_id(12, 2), p - 1, 4);
+    directed.add(12, 1, order_id(12, 3), p + 1, 6);
+    directed.execute(12, order_id(12, 2), 1);
+
+    p = base_price(13);
+    directed.add(13, 1, order_id(13, 1), p, 5);
+    directed.execute(13, order_id(13, 1), 9);
+    directed.add(13, 1, order_id(13, 2), p + 1, 3);
+    directed.add(13, 0, order_id(13, 3), p - 1, 3);
+    directed.clear(13);
+    directed.add(13, 1, order_id(13, 4), p + 2, 2);
+
+    p = base_price(14);
+    directed.add(14, 1, order_id(14, 1), p, 5);
+    directed.add(14, 1, order_id(14, 2), p + 4500, 5);
+    directed.add(14, 1, order_id(14, 3), p + 1, 5);
+    directed.clear(14);
+    directed.add(14, 1, order_id(14, 4), p + 3, 5);
+    directed.delete_order(14, order_id(14, 4));
+
+    p = base_price(15);
+    directed.add(15, 0, order_id(15, 1), p, 5);
+    directed.add(15, 0, order_id(15, 1), p - 1, 5);
+    directed.clear(15);
+    directed.add(15, 0, order_id(15, 2), p - 2, 8);
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Register behaviour
   // ---------------------------------------------------------------------------
@@ -831,6 +868,7 @@ module tb_top;
       "errors": begin
         run_generated(GenErrors, events > 0 ? events : 100_000);
         error_rows();
+        late_error_rows();
         restart(SourceDirected, 0, 0, 0);
         wait_drained();
         check_registers_against_model();
