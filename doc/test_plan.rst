@@ -190,10 +190,29 @@ Not Covered
 
 The cases below are not checked by these tests.
 
-* Snapshots, anchor sliding, the overflow store and the epoch scrubber are not
-  built, so ERR_OVF_FULL, ERR_SNAP_BUSY, the limit move of 1,500 ticks and a
-  seventeenth clear are not tested.
+* Snapshots, anchor sliding and the overflow store are not built, so
+  ERR_OVF_FULL, ERR_SNAP_BUSY and the limit move of 1,500 ticks are not
+  tested. The epoch scrubber and a seventeenth clear are tested by the
+  ``ordtab`` and ``ingress`` unit tests, not at the top level.
 * CNT_REFILL depends on the implementation and is not compared. IRQ_ENABLE
   and IRQ_STATUS are checked only by the register rules of section 3.3.
 * Level contents below the ladder are seen only through records, because
   there is no snapshot to read them.
+
+Planned Tests
+=============
+
+The tests below wait for anchor sliding. Their rules are in the
+specification's Anchor Sliding section.
+
+* Ladder drain during a long slide: one side holds single-order levels at
+  every key from *A* + 256 to *A* + 2,047, an add at *A* + 255 starts a slide
+  that spills 128 levels, and deletes empty the best 34 levels one per event
+  while it runs. Every record must show the true best price.
+* Short-lived level during a slide: levels at keys 400 and 1,500 and an
+  overflow level at 2,448 with *A* = 0. Deleting 400 slides the anchor to
+  1,152 and restores 2,448 into slot 400, while an order is added and deleted
+  at key 400. A snapshot afterwards must still hold level 2,448.
+* The use-case tests of the requirements for the market moving: the limit
+  move of 1,500 ticks, the guard-band random walk with per-book slide
+  latency, and the overflow fill with ERR_OVF_FULL on one book only.
