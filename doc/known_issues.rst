@@ -47,10 +47,16 @@ reasoning or by a probe. Each line gives the reason.
        synthesis, so raw synthesis slack reads far worse than these figures.
    * - K5
      - Coverage and formal proofs are not built, and ``make mutants`` is not
-       yet run by ``.ci/run``.
+       run by ``.ci/run``.
      - The invariants of the requirements are asserted in simulation only.
        The 30 mutants are drawn and their table is committed in
-       ``dv/mutants``.
+       ``dv/mutants``. Of the 22 run so far 19 were killed. M01 (ingress
+       clear condition) survived and needs an ingress unit check of the drop,
+       stale and error fields on every event. M12 (refill tail default) and
+       M19 (find-next gate) survived and are believed equivalent, which is
+       not yet proved. Eight rows have not been run, because the top-level
+       build and the level pipeline runs did not finish under the load of
+       the other jobs.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
@@ -94,3 +100,14 @@ reasoning or by a probe. Each line gives the reason.
      - Review cases S1 and S2 (the ladder draining during a slide, and a
        short-lived level during a slide) are not tested.
      - Their rules are in the specification. They need anchor sliding.
+   * - K14
+     - The scheduler holds no event buffer, so books never overtake one
+       another.
+     - In this design no event waits once started, so there is nothing to
+       buffer. A buffer is needed once anchor sliding can hold an event's
+       store part.
+   * - K15
+     - The reserve lag under a modify stream exceeds 8 cycles.
+     - In the ``levelpipe`` unit test, 493 of 498 reserve refills under one
+       price-changing modify every 2 cycles took more than 8 cycles (at most
+       20). The ladder never ran empty and every record was exact.
