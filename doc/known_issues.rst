@@ -68,9 +68,10 @@ reasoning or by a probe. Each line gives the reason.
      - Reserve refill time.
      - In the ``levelpipe`` unit test the reserve was refilled within 8 cycles
        after 465 of 466 deletes of the drain, the first taking 10 cycles.
-       Under one price-changing modify every 2 cycles the reserve lags by up
-       to 20 cycles because each modify takes the spare store read, while the
-       ladder stays at 24 levels or more. Level 32 itself is always refilled
+       Under one price-changing modify every 2 cycles, 493 of 498 reserve
+       refills took more than 8 cycles (at most 20), because each modify takes
+       the spare store read. The ladder stayed at 24 levels or more and every
+       record was exact. Level 32 itself is always refilled
        at once from the reserve in these runs.
    * - K8
      - Anchor release can lag behind the side becoming empty.
@@ -106,8 +107,3 @@ reasoning or by a probe. Each line gives the reason.
      - In this design no event waits once started, so there is nothing to
        buffer. A buffer is needed once anchor sliding can hold an event's
        store part.
-   * - K15
-     - The reserve lag under a modify stream exceeds 8 cycles.
-     - In the ``levelpipe`` unit test, 493 of 498 reserve refills under one
-       price-changing modify every 2 cycles took more than 8 cycles (at most
-       20). The ladder never ran empty and every record was exact.
