@@ -40,8 +40,10 @@ reasoning or by a probe. Each line gives the reason.
        corner: ladder +130 ps, egress +479 ps, regs +181 ps, ordtab +478 ps
        and ingress +19 ps once nets driving the RAM macros were buffered. The
        deep store misses by 1,531 ps in the find-next stage from the leaf read
-       to the key registers, where a serial first-bit scan follows the read
-       mux, and needs a log-depth priority encoder there. The scheduler was
+       to the key registers, where a serial first-bit scan followed the read
+       mux. That scan has since been replaced by a log-depth prefix count and
+       the two-word merge moved to the next stage, which has not been
+       synthesized again. The scheduler was
        not synthesized because the run ran out of memory. Because the macros
        are black boxes, nets driving macro pins are not buffered by
        synthesis, so raw synthesis slack reads far worse than these figures.

@@ -180,76 +180,118 @@ module sdw_deep_find
   // ---------------------------------------------------------------------------
   // F2 priority encode
   // ---------------------------------------------------------------------------
+  localparam int unsigned PrefixLevels = $clog2(LeafBits);
+
+  // Saturating count of set bits, bit m set when the count exceeds m
+  typedef logic [FindKeys-1:0] count_t;
+
   typedef struct packed {
-    logic [2:0]                num;
+    count_t                    num;
     logic                      more;
     leaf_word_t [FindKeys-1:0] bits;
   } word_hits_t;
 
-  // First four set bits of a word, and whether any bit follows them
-  function automatic word_hits_t first_bits(input leaf_bits_t word);
-    word_hits_t result;
-    leaf_bits_t rest;
-    result = '0;
-    rest   = word;
-    for (int k = 0; k < FindKeys; k++) begin
-      if (|rest) begin
-        result.bits[k] = first_word(rest);
-        result.num     = result.num + 3'd1;
-        rest           = rest & ~(leaf_bits_t'(1) << result.bits[k]);
+  function automatic count_t count_sum(input count_t low, input count_t high);
+    count_t sum;
+    for (int m = 0; m < FindKeys; m++) begin
+      sum[m] = low[m] | high[m];
+      for (int a = 0; a < m; a++) begin
+        sum[m] = sum[m] | (low[a] & high[m-1-a]);
       end
     end
-    result.more = |rest;
+    return sum;
+  endfunction
+
+  // Bits whose index has bit b set, for the one-hot to binary encode
+  function automatic leaf_bits_t [LeafBitW-1:0] index_masks();
+    leaf_bits_t [LeafBitW-1:0] masks;
+    leaf_word_t                index;
+    for (int i = 0; i < LeafBits; i++) begin
+      index = leaf_word_t'(i);
+      for (int b = 0; b < LeafBitW; b++) begin
+        masks[b][i] = index[b];
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
+
+  // First four set bits of a word, and whether any bit follows them. The
+  // rank of every bit comes from a parallel prefix count, so the depth grows
+  // with the log of the word width.
+  function automatic word_hits_t first_bits(input leaf_bits_t word);
+    word_hits_t                result;
+    count_t     [LeafBits-1:0] prefix;
+    count_t     [LeafBits-1:0] prefix_next;
+    count_t     [LeafBits-1:0] below;
+    leaf_bits_t [FindKeys-1:0] hit;
+    leaf_bits_t                late;
+
+    // Inclusive prefix counts
+    for (int i = 0; i < LeafBits; i++) begin
+      prefix[i] = count_t'(word[i]);
+    end
+    for (int l = 0; l < PrefixLevels; l++) begin
+      prefix_next = prefix;
+      for (int i = 1 << l; i < LeafBits; i++) begin
+        prefix_next[i] = count_sum(prefix[i-(1<<l)], prefix[i]);
+      end
+      prefix = prefix_next;
+    end
+
+    // Rank of each set bit
+    below[0] = '0;
+    for (int i = 1; i < LeafBits; i++) begin
+      below[i] = prefix[i-1];
+    end
+    for (int i = 0; i < LeafBits; i++) begin
+      hit[0][i] = word[i] && !below[i][0];
+      for (int k = 1; k < FindKeys; k++) begin
+        hit[k][i] = word[i] && below[i][k-1] && !below[i][k];
+      end
+      late[i] = word[i] && below[i][FindKeys-1];
+    end
+
+    // Encode
+    for (int k = 0; k < FindKeys; k++) begin
+      for (int b = 0; b < LeafBitW; b++) begin
+        result.bits[k][b] = |(hit[k] & IndexMask[b]);
+      end
+    end
+    result.num  = prefix[LeafBits-1];
+    result.more = |late;
     return result;
   endfunction
 
-  leaf_bits_t                start_bits_f2;
-  leaf_bits_t                next_bits_f2;
-  word_hits_t                start_hits_f2;
-  word_hits_t                next_hits_f2;
-  slot_t      [FindKeys-1:0] rel_f2;
-  logic       [         2:0] num_f2;
-  logic                      more_f2;
-  leaf_word_t                start_word_rel_f2;
+  leaf_bits_t start_keep_f2;
+  leaf_bits_t start_bits_f2;
+  leaf_bits_t next_bits_f2;
+  word_hits_t start_hits_f2;
+  word_hits_t next_hits_f2;
+  leaf_word_t start_word_rel_f2;
 
   assign start_word_rel_f2 = start_rel_f2[SlotW-1:LeafBitW];
 
   always_comb begin
-    start_bits_f2 = gate0_f2 ? leaf_find_data0_f2 : '0;
     for (int i = 0; i < LeafBits; i++) begin
-      if (leaf_word_t'(i) <= start_rel_f2[LeafBitW-1:0]) start_bits_f2[i] = 1'b0;
-    end
-    next_bits_f2 = gate1_f2 ? leaf_find_data1_f2 : '0;
-    start_hits_f2 = first_bits(start_bits_f2);
-    next_hits_f2 = first_bits(next_bits_f2);
-
-    rel_f2 = '0;
-    num_f2 = '0;
-    more_f2 = beyond_f2 || start_hits_f2.more || next_hits_f2.more;
-    for (int k = 0; k < FindKeys; k++) begin
-      if (3'(k) < start_hits_f2.num) begin
-        rel_f2[num_f2] = {start_word_rel_f2, start_hits_f2.bits[k]};
-        num_f2         = num_f2 + 3'd1;
-      end
-    end
-    for (int k = 0; k < FindKeys; k++) begin
-      if (3'(k) < next_hits_f2.num) begin
-        if (num_f2 < 3'(FindKeys)) begin
-          rel_f2[num_f2] = {read_rel_f2, next_hits_f2.bits[k]};
-          num_f2         = num_f2 + 3'd1;
-        end else begin
-          more_f2 = 1'b1;
-        end
-      end
+      start_keep_f2[i] = gate0_f2 && (leaf_word_t'(i) > start_rel_f2[LeafBitW-1:0]);
     end
   end
 
-  logic                 valid_f3;
-  logic  [    TagW-1:0] tag_f3;
-  key_t                 anchor_f3;
-  slot_t [FindKeys-1:0] rel_f3;
-  logic  [         2:0] num_f3;
-  logic                 more_f3;
+  assign start_bits_f2 = leaf_find_data0_f2 & start_keep_f2;
+  assign next_bits_f2  = leaf_find_data1_f2 & {LeafBits{gate1_f2}};
+  assign start_hits_f2 = first_bits(start_bits_f2);
+  assign next_hits_f2  = first_bits(next_bits_f2);
+
+  logic                  valid_f3;
+  logic       [TagW-1:0] tag_f3;
+  key_t                  anchor_f3;
+  leaf_word_t            start_word_rel_f3;
+  leaf_word_t            read_rel_f3;
+  word_hits_t            start_hits_f3;
+  word_hits_t            next_hits_f3;
+  logic                  beyond_f3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,21 +303,68 @@ module sdw_deep_find
 
   always_ff @(posedge clk) begin
     if (valid_f2) begin
-      tag_f3    <= tag_f2;
-      anchor_f3 <= anchor_f2;
-      rel_f3    <= rel_f2;
-      num_f3    <= num_f2;
-      more_f3   <= more_f2;
+      tag_f3            <= tag_f2;
+      anchor_f3         <= anchor_f2;
+      start_word_rel_f3 <= start_word_rel_f2;
+      read_rel_f3       <= read_rel_f2;
+      start_hits_f3     <= start_hits_f2;
+      next_hits_f3      <= next_hits_f2;
+      beyond_f3         <= beyond_f2;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // F3 keys
+  // F3 merge and keys
   // ---------------------------------------------------------------------------
-  assign find_sched_valid_f3     = valid_f3;
-  assign find_sched_tag_f3       = tag_f3;
-  assign find_sched_num_f3       = num_f3;
-  assign find_sched_exhausted_f3 = !more_f3;
+  // The two words are merged after the F2 register because the encode already
+  // fills that cycle. The select only needs the hit counts of each word.
+  count_t                start_num_f3;
+  count_t                next_num_f3;
+  count_t                total_num_f3;
+  logic   [  FindKeys:0] start_exact_f3;
+  logic                  overflow_f3;
+  slot_t  [FindKeys-1:0] rel_f3;
+  logic   [         2:0] num_f3;
+
+  assign start_num_f3 = start_hits_f3.num;
+  assign next_num_f3  = next_hits_f3.num;
+  assign total_num_f3 = count_sum(start_num_f3, next_num_f3);
+
+  always_comb begin
+    // Start word count decoded to one-hot
+    start_exact_f3[0] = !start_num_f3[0];
+    for (int m = 1; m < FindKeys; m++) begin
+      start_exact_f3[m] = start_num_f3[m-1] && !start_num_f3[m];
+    end
+    start_exact_f3[FindKeys] = start_num_f3[FindKeys-1];
+
+    // Key list
+    for (int k = 0; k < FindKeys; k++) begin
+      rel_f3[k] = {SlotW{start_num_f3[k]}} & {start_word_rel_f3, start_hits_f3.bits[k]};
+      for (int m = 0; m <= k; m++) begin
+        rel_f3[k] = rel_f3[k] |
+            ({SlotW{start_exact_f3[m] && next_num_f3[k-m]}} &
+             {read_rel_f3, next_hits_f3.bits[k-m]});
+      end
+    end
+
+    // Hits that do not fit in the list
+    overflow_f3 = 1'b0;
+    for (int a = 0; a < FindKeys; a++) begin
+      overflow_f3 = overflow_f3 | (start_num_f3[a] & next_num_f3[FindKeys-1-a]);
+    end
+
+    num_f3 = '0;
+    for (int m = 0; m < FindKeys; m++) begin
+      if (total_num_f3[m]) num_f3 = 3'(m + 1);
+    end
+  end
+
+  assign find_sched_valid_f3 = valid_f3;
+  assign find_sched_tag_f3 = tag_f3;
+  assign find_sched_num_f3 = num_f3;
+  assign find_sched_exhausted_f3 = !(beyond_f3 || start_hits_f3.more || next_hits_f3.more ||
+                                     overflow_f3);
   always_comb begin
     for (int k = 0; k < FindKeys; k++) begin
       find_sched_keys_f3[k] = anchor_f3 + key_t'(rel_f3[k]);
