@@ -51,14 +51,14 @@ reasoning or by a probe. Each line gives the reason.
      - Coverage and formal proofs are not built, and ``make mutants`` is not
        run by ``.ci/run``.
      - The invariants of the requirements are asserted in simulation only.
-       The 30 mutants are drawn and their table is committed in
-       ``dv/mutants``. Of the 22 run so far 19 were killed. M01 (ingress
-       clear condition) survived and needs an ingress unit check of the drop,
-       stale and error fields on every event. M12 (refill tail default) and
-       M19 (find-next gate) survived and are believed equivalent, which is
-       not yet proved. Eight rows have not been run, because the top-level
-       build and the level pipeline runs did not finish under the load of
-       the other jobs.
+       All 30 mutants in ``dv/mutants`` have been run: 27 were killed and 3
+       survived. M12 (refill tail default) and M26 (find-next first-word
+       default) are believed equivalent by the reasoning in the mutant
+       table, which is not yet proved with eqy. M19 (find-next read gate)
+       is open and needs directed level-pipeline cases or a proof. Because
+       ``make mutants`` fails on these survivors, CI does not run it yet.
+       M01 is killed only by the top-level ``errors`` test, and the ingress
+       unit test needs per-event checks of the drop, stale and error fields.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.

@@ -108,10 +108,12 @@ EOF
 # -----------------------------------------------------------------------------
 # Running one test in a copy
 # -----------------------------------------------------------------------------
+# Copies come from the committed tree, because the line numbers in the
+# table refer to it and the work tree can hold edits in progress.
 make_copy() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -a "$root/rtl" "$root/dv" "$root/scripts" "$1/"
+  git -C "$root" archive HEAD rtl dv scripts | tar -x -C "$1"
 }
 
 test_script() {
