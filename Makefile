@@ -80,7 +80,10 @@ synth:
 	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
 	  DESIGN_NAME=$(TOP) synth-report > $(SYNTH_WORK)/flow.log 2>&1 || { \
 	  tail -n 30 $(SYNTH_WORK)/flow.log; echo "synth: failed"; exit 1; }
-	@syn/report.sh $(SYNTH_WORK)/reports/asap7/$(TOP)/base
+	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
+	  DESIGN_NAME=$(TOP) run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $(SYNTH_WORK)/paths.log 2>&1 || { \
+	  tail -n 30 $(SYNTH_WORK)/paths.log; echo "synth: path report failed"; exit 1; }
+	@syn/report.sh $(SYNTH_WORK)/reports/asap7/$(TOP)/base $(SYNTH_WORK)/paths.log
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -4,7 +4,8 @@
 # =============================================================================
 set -euo pipefail
 
-reports=${1:?usage: report.sh REPORTS_DIR}
+reports=${1:?usage: report.sh REPORTS_DIR PATHS_LOG}
+paths_log=${2:?usage: report.sh REPORTS_DIR PATHS_LOG}
 stat_file=$reports/synth_stat.txt
 timing_file=$reports/1_Post_synthesis.rpt
 
@@ -13,7 +14,7 @@ fail() {
   exit 1
 }
 
-for file in "$stat_file" "$timing_file"; do
+for file in "$stat_file" "$timing_file" "$paths_log"; do
   [[ -s $file ]] || fail "missing or empty $file"
 done
 
@@ -52,6 +53,18 @@ awk -v a="$path_slack" -v b="$worst" 'BEGIN { d = a - b; exit !(d < 0.01 && d > 
   fail "worst path slack $path_slack does not match worst slack $worst"
 
 # -----------------------------------------------------------------------------
+# Path groups
+# -----------------------------------------------------------------------------
+# Paths into and out of the RAM macros are not buffered before placement, so
+# they are listed apart from the flop-to-flop paths.
+grep -qx "paths done" "$paths_log" || fail "path report incomplete in $paths_log"
+groups=$(grep -E '^group ' "$paths_log") || fail "no path group in $paths_log"
+for name in flop_to_flop input_to_flop flop_to_output into_macro out_of_macro; do
+  grep -qE "^group $name (none|-?[0-9]+\.[0-9] [^ ]+ [^ ]+)$" <<< "$groups" ||
+    fail "group $name missing or unparsed in $paths_log"
+done
+
+# -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
 printf '%-20s %s\n' \
@@ -61,3 +74,4 @@ printf '%-20s %s\n' \
   "worst setup slack" "$worst ps (corner ${corner:-none})" \
   "worst path start"  "$start" \
   "worst path end"    "$end"
+awk '{ printf "%-20s %s ps, %s to %s\n", $2, $3, $4, $5 }' <<< "$groups" | sed 's/ none ps, *to *$/ no path/'
