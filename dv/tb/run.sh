@@ -80,8 +80,20 @@ for test in $tests; do
 done
 wait
 
+# A failing test listed in known_failures stays in the suite and is reported,
+# but it does not fail the run.
+known_file=dv/tb/known_failures
+declare -A known=()
+if [ -f "$known_file" ]; then
+  while read -r name issue; do
+    [[ -z $name || $name == \#* ]] && continue
+    known[$name]=$issue
+  done < "$known_file"
+fi
+
 passed=0
 failed=0
+known_failed=0
 for test in $tests; do
   log="$build/logs/$test.log"
   rc=$(cat "$build/logs/$test.rc" 2>/dev/null || echo 1)
@@ -91,11 +103,20 @@ for test in $tests; do
     passed=$((passed + 1))
     printf 'PASS  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
   else
-    failed=$((failed + 1))
     [ -z "$result" ] && result="no result line, exit $rc"
-    printf 'FAIL  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
+    if [ -n "${known[$test]:-}" ]; then
+      known_failed=$((known_failed + 1))
+      printf 'KNOWN %-14s %4ss  %s (known issue %s)\n' "$test" "$seconds" "${result#RESULT }" \
+        "${known[$test]}"
+    else
+      failed=$((failed + 1))
+      printf 'FAIL  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
+    fi
   fi
 done
 
+if [ "$known_failed" -gt 0 ]; then
+  echo "top: $known_failed known failures, listed in doc/known_issues.rst"
+fi
 echo "top: $passed passed, $failed failed"
 [ "$failed" = 0 ]
