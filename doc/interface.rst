@@ -328,16 +328,15 @@ level has no anchor. The first level created on a side with no anchor sets
 down to a multiple of 64. A side that becomes empty after an event loses its
 anchor.
 
-Every key an event would change is checked against its side's anchor as it
-stands before the event. Until anchor sliding is built, a key outside
-[*A*, *A* + 4,095] drops the whole event with ERR_WINDOW and makes the book
-stale. The guard band (keys *A* + 256 to *A* + 511) then has no effect.
+Every key an event would change is placed against its side's anchor as it
+stands before the event. A key deeper than *A* + 4,095 is held in the overflow
+store (section 5.8). A key better than *A* can only be a new best level, and
+the slide that the event starts brings it into the window (section 5.7).
 
 Anchor Sliding
 --------------
 
-This section applies once anchor sliding is built (section 12). The touch
-*T* of a side is its best key. After every applied event, a side whose touch
+The touch *T* of a side is its best key. After every applied event, a side whose touch
 lies outside the guard band [*A* + 256, *A* + 511] slides its anchor to
 *A'* = floor64(*T*) - 320. Levels that leave the window are moved to the
 overflow store and overflow levels that enter it are moved into SRAM. A slide
@@ -633,6 +632,4 @@ Not Yet Built
 The features below are specified and not built. Their registers read as
 section 8 says.
 
-* Anchor sliding and the overflow store (sections 5.7 and 5.8). Until they
-  are built a key outside the window is an ERR_WINDOW error.
 * The snapshot walk (section 6).

@@ -19,13 +19,23 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - Anchor sliding is not built.
-     - A key outside its side's 4,096-key window drops the event with
-       ERR_WINDOW and makes the book stale, as the specification's Window
-       section states. The guard band has no effect.
+     - A slide that has levels to move stops every book, and events accepted
+       meanwhile lose the 10-cycle bound.
+     - Until ingress holds the beats of one book, the move engine stops every
+       event start through the ingress room signal and runs once no event is
+       in flight. The per-book block is an output of the scheduler but is not
+       connected. A slide with nothing to move keeps the bound. The move
+       engine handles one level in about 4 cycles after a wait of about 12
+       cycles, so a slide of 4 levels ends about 30 cycles after its trigger
+       against the requirements' 24.
    * - K2
-     - The overflow store is built and unit-tested but not connected.
-     - It is used only by anchor sliding. ERR_OVF_FULL and OVF_LEVEL read 0.
+     - Refills do not search the overflow store.
+     - A refill that finds the window exhausted while the side still has
+       overflow levels keeps the horizon and searches again. A ladder that
+       empties while its side has levels only in the overflow store shows the
+       side empty, and no slide starts because the ladder has no top. The
+       ladder then no longer equals the best levels of both stores. No test
+       run here reached this state.
    * - K3
      - The snapshot walk is not built.
      - SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0. The snapshot records
@@ -76,18 +86,19 @@ reasoning or by a probe. Each line gives the reason.
        record was exact. Level 32 itself is always refilled
        at once from the reserve in these runs.
    * - K8
-     - Anchor release can lag behind the side becoming empty.
-     - When a side's last level lies below an empty ladder, the anchor is
-       released only when the next refill finds nothing. An event of that
-       side in the gap is checked against the old anchor and could be
-       dropped with ERR_WINDOW where the model would accept it. No test has
-       hit this case.
+     - OVF_LEVEL and CNT_SLIDE read 0, and the snapshot walk's scheduler
+       ports are tied off.
+     - The scheduler drives ``sched_regs_slide`` and ``sched_regs_slide_side``
+       and the overflow store drives its occupancy and high water, but the
+       register block has no ports for them yet. The snapshot clients of the
+       scheduler are tied to 0 in ``sdw_top`` until the walk is built.
    * - K9
-     - Order-table entries of events behind an ERR_WINDOW event.
-     - Events of the same book already past the order table when the window
-       check fails still write their table entries, while the model leaves
-       them out. The book is stale, so this shows only as stash occupancy
-       until the book is cleared.
+     - Order-table entries of events behind an event that finds the
+       overflow store full.
+     - Events of the same book already past the order table still write
+       their table entries, while the model leaves them out. The book is
+       stale, so this shows only as stash occupancy until the book is
+       cleared.
    * - K10
      - Scrubber pass-start hazard (review finding S7) has no directed test.
      - The fix is in place and is exercised only by random traffic.
@@ -101,11 +112,38 @@ reasoning or by a probe. Each line gives the reason.
      - The order count field is 16 bits.
    * - K13
      - Review cases S1 and S2 (the ladder draining during a slide, and a
-       short-lived level during a slide) are not tested.
-     - Their rules are in the specification. They need anchor sliding.
+       short-lived level during a slide) are not tested at the top level.
+     - The level pipeline unit test runs slides under random traffic and two
+       directed spreads of 60 levels, but no top-level test aims at these
+       cases.
    * - K14
-     - The scheduler holds no event buffer, so books never overtake one
-       another.
-     - In this design no event waits once started, so there is nothing to
-       buffer. A buffer is needed once anchor sliding can hold an event's
-       store part.
+     - Books overtake one another only behind a parked record.
+     - No event waits once started. A record is parked only when its event
+       starts a better slide while the overflow store has fewer than 64 free
+       entries.
+   * - K15
+     - A level lost by a spill is reported with the next record of the book
+       when the store had 64 or more free entries at the trigger.
+     - The trigger's own record has then already left. Events of the book
+       already in flight behind the trigger are applied, although the model
+       treats them as events of a stale book, so their records can differ.
+   * - K16
+     - A modify with both changes deeper than the window that wraps a
+       quantity or finds the overflow store full does not drop the book's
+       next event if that event starts two cycles later.
+     - The second change's result returns in S+6, after the next event's
+       ladder pass in S+3 has committed.
+   * - K17
+     - A slide started by an append pass always takes the move engine.
+     - Only event passes carry the change checks of the fast path. An append
+       changes the top only when the ladder was empty.
+   * - K18
+     - The new scheduler paths have not been synthesized.
+     - The longest new paths are the S+5 anchor release, which starts at the
+       level store read, the S+6 fast path test with its 33-bit subtracts, and
+       the overflow op valid, which depends on the event's commit.
+   * - K19
+     - The top-level ``errors`` test lists ERR_OVF_FULL as built, but its
+       traffic does not fill the overflow store.
+     - The test needs a case that fills the 256 entries. Until then the row
+       is reported as never raised.

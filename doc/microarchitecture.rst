@@ -27,7 +27,9 @@ ordtab_sched_event_s3           S+3        Order resolved, level changes
 sched_ladder_op_s3              S+3        Ladder pass, commit arrives late
 ladder_sched_result_s4          S+4        Tops, change results, status
 sched_deep_a/b_*_s4             S+4        Store accesses of the two changes
-sched_egress_done_s6            S+6, S+7   Completed event for the record
+sched_ovf_op                    S+3, S+4   Overflow change of the event
+ovf_sched_result                S+5, S+6   Overflow level after the change
+sched_egress_done_s6            S+6 to S+9 Completed event for the record
 ==============================  =========  ==================================
 
 Order Table
@@ -91,12 +93,92 @@ reissued only when its search key no longer equals the ladder's horizon, when
 its book is cleared, when it is evicted because all eight are busy, or when
 all its levels emptied while more may exist.
 
-Overflow Store
+Store Locations
+===============
+
+Each change is placed in S+3 against its side's anchor as the flops held it
+in S+2, corrected for an anchor switch or release in that cycle. A key inside
+[*A*, *A* + 4,095] belongs to the level store, a deeper key to the overflow
+store, and a better key is held. The first level of a side with no anchor
+always belongs to the level store. The level store address is the key's low
+12 bits, so it never depends on the anchor.
+
+The first change of an event that belongs to the overflow store is sent there
+as an update in S+3, so its result returns in S+5 beside the slot A read. A
+modify whose two changes both belong there sends the second in S+4, and its
+record takes the late path. A clear sends a clear of its book in S+3. The
+overflow store takes one op per cycle, and its owners are listed in the table
+below.
+
+==============  ===========================================================
+Cycle           Owner
+==============  ===========================================================
+S+3 (odd)       First overflow change of the event, or the clear of a book
+S+4 (even)      Second overflow change of a modify
+Any free cycle  Slide engine, then the snapshot walk
+==============  ===========================================================
+
+A held change is always in the ladder, so its store part is an absolute
+level. It waits in a buffer of 8 entries, one per key with the last write
+kept, and is written through slot B in an even cycle that no event uses once
+its side's anchor covers the key. A later store write of the same key removes
+the entry. An entry whose level has emptied is dropped when its key lies
+outside the window.
+
+Each side counts its live levels from the ladder results and from the store
+results of changes below the ladder. A side's anchor is released in the S+5 of
+the event that brings the count to 0, and an event in S+3 in that cycle
+already sees the side without an anchor. A refill never reports a side
+exhausted while the side has overflow levels. The refill does not search the
+overflow store, so a ladder that needs levels from there keeps its horizon and
+searches again.
+
+Anchor Sliding
 ==============
 
-The overflow store is built and tested as a unit and is not yet connected. Its
-256 entries are kept sorted by book side and key, with holes. Stage 0 compares
-the operation with every entry. Stage 1 replays the previous operation's moves
-on those compare vectors, so back-to-back operations see each other, then
-finds the insertion point and the nearest hole and shifts. An insertion shifts
-down into the next hole, or up into the nearest earlier hole when none follows.
+Every committed event and append pass gives its side's new top to the slide
+unit in S+4. In S+5 the unit compares the top *T* with the guard band of the
+side's anchor *A* and forms *A'* = floor64(*T*) - 320 and the mask of leaf
+words that change hands. In S+6 it takes the fast path or hands the side to
+the move engine. The fast path switches the anchor at the end of S+7, and the
+event's record leaves on time.
+
+The fast path needs nothing to move. The checks are listed in the table
+below.
+
+==================  =========================================================
+Check               Rule
+==================  =========================================================
+Better slide        Every leaving word has summary bit 0
+Worse slide         The side has no overflow level
+Changes in flight   Every change with dcount +1 of the trigger and of the
+                    side's event in S+4 belongs to the same store under *A*
+                    and *A'*, or is held
+Held writes         No held write of the side was drained in the last two
+                    cycles
+Engine              The move engine has no work
+==================  =========================================================
+
+The move engine takes every other slide, one side at a time. While it has
+work, every event start is stopped through the ingress room signal, refill
+searches and held writes pause, and the records of the sliding books wait in
+the park buffer. The engine waits until no event is between its start and its
+record, kills the side's refill contexts, and plans the slide again from the
+side's current top. A better slide lists the leaving levels by find-next
+against the old anchor, reads each one and inserts it into the overflow store,
+shallowest first, then clears the summary bits of the leaving words. When an
+insert finds the store full, the shallowest level spilled by this slide is
+taken back out and lost and the insert is retried, so the deepest levels are
+kept. A worse slide clears the summary bits of the reused words first, then
+takes the side's overflow levels in (*A* + 4,095, *A'* + 4,095] one at a time
+and writes each into the level store through slot B. The anchor then switches.
+A lost level makes the book stale, and the next record of the book carries
+ERR_OVF_FULL.
+
+The record of an event that starts a better slide while the overflow store
+has fewer than 64 free entries is parked, so that a level lost by the spill
+is reported in that record. The park buffer holds 8 records. A record of a
+book that already has one parked joins the buffer behind it, and the buffer
+sends its head once the book has no slide pending, in a cycle that no direct
+record uses. When a lost level finds no parked record, the next record of
+the book carries the error.

@@ -33,12 +33,19 @@ module sdw_deep
     output count_t        deep_sched_b_count_s6,
     output logic          deep_sched_b_wrap_s6,
 
+    // Summary bitmap
+    output leaf_bits_t [NumBookSides-1:0] deep_sched_summary,
+    input  logic                          sched_deep_clear_valid,
+    input  book_side_t                    sched_deep_clear_side,
+    input  leaf_bits_t                    sched_deep_clear_mask,
+
     // Find-next
     input  logic                  sched_deep_find_valid_f0,
     input  logic       [TagW-1:0] sched_deep_find_tag_f0,
     input  book_side_t            sched_deep_find_side_f0,
     input  key_t                  sched_deep_find_key_f0,
     input  key_t                  sched_deep_find_anchor_f0,
+    input  logic                  sched_deep_find_first_f0,
     output logic                  deep_sched_find_valid_f3,
     output logic       [TagW-1:0] deep_sched_find_tag_f3,
     output logic       [     2:0] deep_sched_find_num_f3,
@@ -73,27 +80,29 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   // Summary bitmap
   // ---------------------------------------------------------------------------
-  leaf_bits_t   [NumBookSides-1:0] summary_q;
+  leaf_bits_t [NumBookSides-1:0] summary_q;
+
+  assign deep_sched_summary = summary_q;
 
   // ---------------------------------------------------------------------------
   // RAMs
   // ---------------------------------------------------------------------------
-  logic                            level_re;
-  level_addr_t                     level_raddr;
-  store_level_t                    level_rdata;
-  logic                            level_we;
-  level_addr_t                     level_waddr;
-  store_level_t                    level_wdata;
+  logic         level_re;
+  level_addr_t  level_raddr;
+  store_level_t level_rdata;
+  logic         level_we;
+  level_addr_t  level_waddr;
+  store_level_t level_wdata;
 
-  logic                            leaf0_re;
-  leaf_addr_t                      leaf0_raddr;
-  leaf_bits_t                      leaf0_rdata;
-  logic                            leaf1_re;
-  leaf_addr_t                      leaf1_raddr;
-  leaf_bits_t                      leaf1_rdata;
-  logic                            leaf_we;
-  leaf_addr_t                      leaf_waddr;
-  leaf_bits_t                      leaf_wdata;
+  logic         leaf0_re;
+  leaf_addr_t   leaf0_raddr;
+  leaf_bits_t   leaf0_rdata;
+  logic         leaf1_re;
+  leaf_addr_t   leaf1_raddr;
+  leaf_bits_t   leaf1_rdata;
+  logic         leaf_we;
+  leaf_addr_t   leaf_waddr;
+  leaf_bits_t   leaf_wdata;
 
   sdw_ram_1r1w #(
       .DEPTH(NumBookSides * WindowKeys),
@@ -268,6 +277,7 @@ module sdw_deep
       .sched_find_side_f0     (sched_deep_find_side_f0),
       .sched_find_key_f0      (sched_deep_find_key_f0),
       .sched_find_anchor_f0   (sched_deep_find_anchor_f0),
+      .sched_find_first_f0    (sched_deep_find_first_f0),
       .deep_find_summary      (summary_q),
       .deep_find_write_valid  (last_valid_q),
       .deep_find_write_side   (last_leaf_addr_q[LeafAddrW-1:LeafWordW]),
@@ -452,17 +462,29 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   // Summary update
   // ---------------------------------------------------------------------------
+  // A slide clears only words that no write in the same cycle touches
+  leaf_bits_t [NumBookSides-1:0] summary_next;
+
+  always_comb begin
+    summary_next = summary_q;
+    if (sched_deep_clear_valid) begin
+      summary_next[sched_deep_clear_side] = summary_q[sched_deep_clear_side] &
+                                            ~sched_deep_clear_mask;
+    end
+    if (leaf_we) begin
+      summary_next[leaf_waddr[LeafAddrW-1:LeafWordW]][leaf_waddr[LeafWordW-1:0]] = |leaf_wdata;
+    end
+    if (a_valid_s5 && a_clear_s5) begin
+      summary_next[{a_side_s5[BookSideW-1:1], SideBid}] = '0;
+      summary_next[{a_side_s5[BookSideW-1:1], SideAsk}] = '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       summary_q <= '0;
     end else begin
-      if (leaf_we) begin
-        summary_q[leaf_waddr[LeafAddrW-1:LeafWordW]][leaf_waddr[LeafWordW-1:0]] <= |leaf_wdata;
-      end
-      if (a_valid_s5 && a_clear_s5) begin
-        summary_q[{a_side_s5[BookSideW-1:1], SideBid}] <= '0;
-        summary_q[{a_side_s5[BookSideW-1:1], SideAsk}] <= '0;
-      end
+      summary_q <= summary_next;
     end
   end
 

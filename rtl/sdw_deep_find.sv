@@ -18,6 +18,8 @@ module sdw_deep_find
     input key_t                  sched_find_key_f0,
     /* verilator lint_on UNUSEDSIGNAL */
     input key_t                  sched_find_anchor_f0,
+    // The start key itself is searched too
+    input logic                  sched_find_first_f0,
 
     input leaf_bits_t [NumBookSides-1:0] deep_find_summary,
     input logic                          deep_find_write_valid,
@@ -54,6 +56,10 @@ module sdw_deep_find
   // F0 summary scan
   // ---------------------------------------------------------------------------
   leaf_word_t anchor_word_f0;
+  key_t       offset_f0;
+  logic       below_f0;
+  logic       outside_f0;
+  logic       first_f0;
   slot_t      start_rel_f0;
   leaf_bits_t summary_f0;
   leaf_bits_t rel_summary_f0;
@@ -61,14 +67,23 @@ module sdw_deep_find
   leaf_bits_t after_rest_f0;
   leaf_word_t next_rel_f0;
 
+  // A start key better than the window searches the whole window, and one at
+  // or past its last key finds nothing. A slide can leave a refill's search
+  // key past the window end.
   assign anchor_word_f0 = sched_find_anchor_f0[SlotW-1:LeafBitW];
-  assign start_rel_f0   = sched_find_key_f0[SlotW-1:0] - sched_find_anchor_f0[SlotW-1:0];
-  assign summary_f0     = deep_find_summary[sched_find_side_f0];
+  assign offset_f0 = sched_find_key_f0 - sched_find_anchor_f0;
+  assign below_f0 = offset_f0[KeyW-1];
+  assign outside_f0 = !below_f0 && (offset_f0[KeyW-2:SlotW] != '0);
+  assign first_f0 = sched_find_first_f0 || below_f0;
+  assign start_rel_f0   = below_f0 ? '0 :
+                          (sched_find_key_f0[SlotW-1:0] - sched_find_anchor_f0[SlotW-1:0]);
+  assign summary_f0 = deep_find_summary[sched_find_side_f0];
 
   always_comb begin
     for (int j = 0; j < LeafBits; j++) begin
       rel_summary_f0[j] = summary_f0[leaf_word_t'(j)+anchor_word_f0];
-      after_f0[j]       = rel_summary_f0[j] && (leaf_word_t'(j) > start_rel_f0[SlotW-1:LeafBitW]);
+      after_f0[j]       = rel_summary_f0[j] && !outside_f0 &&
+                          (leaf_word_t'(j) > start_rel_f0[SlotW-1:LeafBitW]);
     end
     next_rel_f0   = first_word(after_f0);
     after_rest_f0 = after_f0 & ~(leaf_bits_t'(1) << next_rel_f0);
@@ -82,6 +97,8 @@ module sdw_deep_find
   logic                  next_valid_f1;
   leaf_word_t            next_rel_f1;
   logic                  beyond_f1;
+  logic                  first_f1;
+  logic                  outside_f1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,6 +117,8 @@ module sdw_deep_find
       next_valid_f1 <= |after_f0;
       next_rel_f1   <= next_rel_f0;
       beyond_f1     <= |after_rest_f0;
+      first_f1      <= first_f0;
+      outside_f1    <= outside_f0;
     end
   end
 
@@ -120,7 +139,7 @@ module sdw_deep_find
 
   assign anchor_word_f1 = anchor_f1[SlotW-1:LeafBitW];
   assign write_rel_f1 = deep_find_write_word - anchor_word_f1;
-  assign write_hit_f1    = deep_find_write_valid && deep_find_write_nonzero &&
+  assign write_hit_f1    = deep_find_write_valid && deep_find_write_nonzero && !outside_f1 &&
                            (deep_find_write_side == side_f1) &&
                            (write_rel_f1 > start_rel_f1[SlotW-1:LeafBitW]);
   assign write_before_f1 = write_hit_f1 && (!next_valid_f1 || (write_rel_f1 < next_rel_f1));
@@ -156,6 +175,7 @@ module sdw_deep_find
   logic                  gate0_f2;
   logic                  gate1_f2;
   logic                  beyond_f2;
+  logic                  first_f2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -171,9 +191,10 @@ module sdw_deep_find
       anchor_f2    <= anchor_f1;
       start_rel_f2 <= start_rel_f1;
       read_rel_f2  <= read_rel_f1;
-      gate0_f2     <= summary_f1[start_word_f1];
+      gate0_f2     <= summary_f1[start_word_f1] && !outside_f1;
       gate1_f2     <= read_valid_f1 && summary_f1[read_word_f1];
       beyond_f2    <= read_beyond_f1;
+      first_f2     <= first_f1;
     end
   end
 
@@ -275,7 +296,8 @@ module sdw_deep_find
 
   always_comb begin
     for (int i = 0; i < LeafBits; i++) begin
-      start_keep_f2[i] = gate0_f2 && (leaf_word_t'(i) > start_rel_f2[LeafBitW-1:0]);
+      start_keep_f2[i] = gate0_f2 && ((leaf_word_t'(i) > start_rel_f2[LeafBitW-1:0]) ||
+                                      (first_f2 && (leaf_word_t'(i) == start_rel_f2[LeafBitW-1:0])));
     end
   end
 

@@ -66,28 +66,41 @@ module sdw_ovf
   entry_mask_t               entry_valid_q;
   entry_t      [Entries-1:0] entry_q;
 
+  // Entry fields for the bound checkers
+  /* verilator lint_off UNUSEDSIGNAL */
+  book_side_t  [Entries-1:0] entry_side;
+  key_t        [Entries-1:0] entry_key;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      entry_side[i] = entry_q[i].book_side;
+      entry_key[i]  = entry_q[i].level.key;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Stage 0: compare the new op with every entry
   // ---------------------------------------------------------------------------
   // The limit is only compared in stage 0 but travels with the op
   /* verilator lint_off UNUSEDSIGNAL */
-  ovf_op_t                   op_s1;
+  ovf_op_t     op_s1;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      op_valid_s1;
-  order_t                    op_order_s1;
+  logic        op_valid_s1;
+  order_t      op_order_s1;
 
-  order_t                    op_order_s0;
-  order_t                    op_limit_order_s0;
-  order_t                    entry_order_s0        [Entries];
-  entry_mask_t               below_s0;
-  entry_mask_t               match_s0;
-  entry_mask_t               under_limit_s0;
-  entry_mask_t               same_book_s0;
-  level_t                    match_tree_s0         [  TreeW];
-  logic                      placed_below_s0;
-  logic                      placed_match_s0;
-  logic                      placed_under_limit_s0;
-  logic                      placed_same_book_s0;
+  order_t      op_order_s0;
+  order_t      op_limit_order_s0;
+  order_t      entry_order_s0        [Entries];
+  entry_mask_t below_s0;
+  entry_mask_t match_s0;
+  entry_mask_t under_limit_s0;
+  entry_mask_t same_book_s0;
+  level_t      match_tree_s0         [  TreeW];
+  logic        placed_below_s0;
+  logic        placed_match_s0;
+  logic        placed_under_limit_s0;
+  logic        placed_same_book_s0;
 
   always_comb begin
     op_order_s0       = order_of(sched_ovf_op.book_side, sched_ovf_op.key);

@@ -1,17 +1,21 @@
 // =============================================================================
-// sdw_sched.sv : level pipeline control, anchors and window check
+// sdw_sched.sv : level pipeline control, store locations and anchors
 // =============================================================================
 
 module sdw_sched
   import sdw_pkg::*;
+  import sdw_sched_pkg::*;
 #(
     parameter int unsigned NumContexts = 8,
-    parameter int unsigned CtxW        = $clog2(NumContexts)
+    parameter int unsigned CtxW        = $clog2(NumContexts),
+    parameter int unsigned FindTagW    = CtxW + 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    // Order table
+    // Ingress and order table
+    input logic         ingress_sched_start_s0,
+    input book_t        ingress_sched_book_s0,
     input logic         ordtab_sched_sel_valid_s2,
     input book_t        ordtab_sched_sel_book_s2,
     input logic         ordtab_sched_valid_s3,
@@ -49,19 +53,26 @@ module sdw_sched
     input  count_t        deep_sched_b_count_s6,
     input  logic          deep_sched_b_wrap_s6,
 
-    // Find-next
-    output logic                  sched_deep_find_valid_f0,
-    output logic       [CtxW-1:0] sched_deep_find_tag_f0,
-    output book_side_t            sched_deep_find_side_f0,
-    output key_t                  sched_deep_find_key_f0,
-    output key_t                  sched_deep_find_anchor_f0,
-    input  logic                  deep_sched_find_valid_f3,
-    input  logic       [CtxW-1:0] deep_sched_find_tag_f3,
-    input  logic       [     2:0] deep_sched_find_num_f3,
-    input  logic                  deep_sched_find_exhausted_f3,
-    input  key_t       [     3:0] deep_sched_find_keys_f3,
+    // Summary bitmap
+    input  leaf_bits_t [NumBookSides-1:0] deep_sched_summary,
+    output logic                          sched_deep_clear_valid,
+    output book_side_t                    sched_deep_clear_side,
+    output leaf_bits_t                    sched_deep_clear_mask,
 
-    // Refill level read
+    // Find-next
+    output logic                      sched_deep_find_valid_f0,
+    output logic       [FindTagW-1:0] sched_deep_find_tag_f0,
+    output book_side_t                sched_deep_find_side_f0,
+    output key_t                      sched_deep_find_key_f0,
+    output key_t                      sched_deep_find_anchor_f0,
+    output logic                      sched_deep_find_first_f0,
+    input  logic                      deep_sched_find_valid_f3,
+    input  logic       [FindTagW-1:0] deep_sched_find_tag_f3,
+    input  logic       [         2:0] deep_sched_find_num_f3,
+    input  logic                      deep_sched_find_exhausted_f3,
+    input  key_t       [         3:0] deep_sched_find_keys_f3,
+
+    // Level read
     output logic       sched_deep_read_valid,
     output book_side_t sched_deep_read_side,
     output key_t       sched_deep_read_key,
@@ -73,14 +84,50 @@ module sdw_sched
     input  qty_t       deep_sched_read_qty_r1,
     input  count_t     deep_sched_read_count_r1,
 
-    // Egress, ingress and registers
-    output logic        sched_egress_valid_s6,
-    output event_done_t sched_egress_done_s6,
-    output stale_req_t  sched_ingress_stale,
-    output logic        sched_regs_refill
-);
+    // Overflow store
+    output logic                    sched_ovf_op_valid,
+    output ovf_op_t                 sched_ovf_op,
+    input  ovf_result_t             ovf_sched_result,
+    input  logic        [OvfIdxW:0] ovf_sched_occupancy,
 
-  localparam key_t AnchorBack = key_t'(AnchorOffset);
+    // Egress, ingress and registers
+    output logic                           sched_egress_valid_s6,
+    output event_done_t                    sched_egress_done_s6,
+    output stale_req_t                     sched_ingress_stale,
+    output logic                           sched_ingress_stall,
+    output logic                           sched_regs_refill,
+    output logic                           sched_regs_slide,
+    output book_side_t                     sched_regs_slide_side,
+    output logic        [NumBookSides-1:0] sched_snap_side_busy,
+    output logic        [    NumBooks-1:0] sched_ingress_block,
+
+    // Snapshot walk, served in slots nothing else takes
+    input  logic                           snap_sched_find_valid,
+    input  book_side_t                     snap_sched_find_side,
+    input  key_t                           snap_sched_find_key,
+    output logic                           sched_snap_find_ready,
+    output logic                           sched_snap_find_valid_f3,
+    output logic        [             2:0] sched_snap_find_num_f3,
+    output logic                           sched_snap_find_exhausted_f3,
+    output key_t        [             3:0] sched_snap_find_keys_f3,
+    input  logic                           snap_sched_read_valid,
+    input  book_side_t                     snap_sched_read_side,
+    input  key_t                           snap_sched_read_key,
+    output logic                           sched_snap_read_ready,
+    output logic                           sched_snap_read_valid_r1,
+    output qty_t                           sched_snap_read_qty_r1,
+    output count_t                         sched_snap_read_count_r1,
+    input  logic                           snap_sched_ovf_valid,
+    input  book_side_t                     snap_sched_ovf_side,
+    input  key_t                           snap_sched_ovf_key,
+    output logic                           sched_snap_ovf_ready,
+    output logic                           sched_snap_ovf_valid,
+    output ovf_result_t                    sched_snap_ovf_result,
+    output logic        [NumBookSides-1:0] sched_snap_anchor_valid,
+    output key_t        [NumBookSides-1:0] sched_snap_anchor_key,
+    output logic        [    NumBooks-1:0] sched_snap_book_busy,
+    input  logic        [    NumBooks-1:0] snap_sched_block
+);
 
   // ---------------------------------------------------------------------------
   // Phase
@@ -96,6 +143,36 @@ module sdw_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Shared state
+  // ---------------------------------------------------------------------------
+  logic         [NumBookSides-1:0]            anchor_valid_q;
+  key_t         [NumBookSides-1:0]            anchor_key_q;
+  logic         [NumBookSides-1:0]            anchor_valid_d;
+  key_t         [NumBookSides-1:0]            anchor_key_d;
+  logic         [NumBookSides-1:0]            anchor_moved_q;
+  level_total_t [NumBookSides-1:0]            total_q;
+  logic         [       OvfIdxW:0]            ovf_levels_q      [NumBookSides];
+  logic         [NumBookSides-1:0]            ovf_nonempty;
+
+  logic                                       switch_valid;
+  book_side_t                                 switch_side;
+  key_t                                       switch_key;
+  logic                                       release_s5;
+  book_side_t                                 release_side_s5;
+
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [NumBookSides-1:0][OvfIdxW:0] ovf_levels_packed;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      ovf_nonempty[s]      = ovf_levels_q[s] != '0;
+      ovf_levels_packed[s] = ovf_levels_q[s];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Refill engine
   // ---------------------------------------------------------------------------
   logic                          event_pass_s3;
@@ -106,10 +183,36 @@ module sdw_sched
   book_t                         refill_sel_book;
   logic                          refill_op_valid;
   ladder_op_t                    refill_op;
-  logic                          refill_release_valid;
-  book_side_t                    refill_release_side;
-  logic       [NumBookSides-1:0] anchor_valid_q;
-  key_t       [NumBookSides-1:0] anchor_key_q;
+  logic                          refill_pause;
+  logic       [NumBookSides-1:0] side_moving;
+  logic                          refill_kill_valid;
+  book_side_t                    refill_kill_side;
+  logic                          refill_find_valid;
+  logic       [        CtxW-1:0] refill_find_tag;
+  book_side_t                    refill_find_side;
+  key_t                          refill_find_key;
+  key_t                          refill_find_anchor;
+  logic                          refill_read_valid;
+  book_side_t                    refill_read_side;
+  key_t                          refill_read_key;
+  logic                          refill_read_forward;
+  logic                          slide_read_valid;
+  logic                          slide_read_r1;
+  logic                          snap_read_r1;
+  logic                          refill_found_valid;
+  logic                          slide_found_valid;
+
+  // The tag's top bit marks a search of the slide engine or the snapshot
+  // walk, told apart by the lowest bit
+  assign refill_found_valid = deep_sched_find_valid_f3 && !deep_sched_find_tag_f3[FindTagW-1];
+  assign slide_found_valid  = deep_sched_find_valid_f3 && deep_sched_find_tag_f3[FindTagW-1] &&
+                              !deep_sched_find_tag_f3[0];
+  assign sched_snap_find_valid_f3     = deep_sched_find_valid_f3 &&
+                                        deep_sched_find_tag_f3[FindTagW-1] &&
+                                        deep_sched_find_tag_f3[0];
+  assign sched_snap_find_num_f3 = deep_sched_find_num_f3;
+  assign sched_snap_find_exhausted_f3 = deep_sched_find_exhausted_f3;
+  assign sched_snap_find_keys_f3 = deep_sched_find_keys_f3;
 
   sdw_sched_refill #(
       .NumContexts(NumContexts),
@@ -125,24 +228,29 @@ module sdw_sched
       .sched_refill_change1_s3      (ordtab_sched_event_s3.change1),
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
+      .sched_refill_pause           (refill_pause),
+      .sched_refill_side_block      (side_moving),
+      .sched_refill_kill_valid      (refill_kill_valid),
+      .sched_refill_kill_side       (refill_kill_side),
+      .sched_refill_ovf_levels      (ovf_nonempty),
       .ladder_refill_status         (ladder_sched_status),
       .sched_refill_anchor_key      (anchor_key_q),
-      .refill_deep_find_valid_f0    (sched_deep_find_valid_f0),
-      .refill_deep_find_tag_f0      (sched_deep_find_tag_f0),
-      .refill_deep_find_side_f0     (sched_deep_find_side_f0),
-      .refill_deep_find_key_f0      (sched_deep_find_key_f0),
-      .refill_deep_find_anchor_f0   (sched_deep_find_anchor_f0),
-      .deep_refill_find_valid_f3    (deep_sched_find_valid_f3),
-      .deep_refill_find_tag_f3      (deep_sched_find_tag_f3),
+      .refill_deep_find_valid_f0    (refill_find_valid),
+      .refill_deep_find_tag_f0      (refill_find_tag),
+      .refill_deep_find_side_f0     (refill_find_side),
+      .refill_deep_find_key_f0      (refill_find_key),
+      .refill_deep_find_anchor_f0   (refill_find_anchor),
+      .deep_refill_find_valid_f3    (refill_found_valid),
+      .deep_refill_find_tag_f3      (deep_sched_find_tag_f3[CtxW-1:0]),
       .deep_refill_find_num_f3      (deep_sched_find_num_f3),
       .deep_refill_find_exhausted_f3(deep_sched_find_exhausted_f3),
       .deep_refill_find_keys_f3     (deep_sched_find_keys_f3),
-      .refill_deep_read_valid       (sched_deep_read_valid),
-      .refill_deep_read_side        (sched_deep_read_side),
-      .refill_deep_read_key         (sched_deep_read_key),
-      .refill_deep_read_forward     (sched_deep_read_forward),
-      .deep_refill_read_grant       (deep_sched_read_grant),
-      .deep_refill_read_valid_r1    (deep_sched_read_valid_r1),
+      .refill_deep_read_valid       (refill_read_valid),
+      .refill_deep_read_side        (refill_read_side),
+      .refill_deep_read_key         (refill_read_key),
+      .refill_deep_read_forward     (refill_read_forward),
+      .deep_refill_read_grant       (deep_sched_read_grant && !slide_read_valid),
+      .deep_refill_read_valid_r1    (deep_sched_read_valid_r1 && !slide_read_r1 && !snap_read_r1),
       .deep_refill_read_side_r1     (deep_sched_read_side_r1),
       .deep_refill_read_key_r1      (deep_sched_read_key_r1),
       .deep_refill_read_qty_r1      (deep_sched_read_qty_r1),
@@ -151,8 +259,6 @@ module sdw_sched
       .refill_sched_sel_book        (refill_sel_book),
       .refill_sched_op_valid        (refill_op_valid),
       .refill_sched_op              (refill_op),
-      .refill_sched_release_valid   (refill_release_valid),
-      .refill_sched_release_side    (refill_release_side),
       .refill_regs_search           (sched_regs_refill)
   );
 
@@ -163,52 +269,45 @@ module sdw_sched
   assign sched_ladder_sel_book_s2  = phase_odd_q ? refill_sel_book : ordtab_sched_sel_book_s2;
 
   // ---------------------------------------------------------------------------
-  // Window check
+  // Store location, S+3
   // ---------------------------------------------------------------------------
-  event_t ev_s3;
-  logic   stale_book_s3;
-  logic   anchor_valid_s3;
-  key_t   anchor_s3;
-  logic   inside0_s3;
-  logic   inside1_s3;
-  logic   window_fail_s3;
-  logic   wrap_next_s3;
-  logic   sel_anchor_valid_q[       2];
-  key_t   sel_anchor_key_q  [       2];
-  logic   stale_q           [NumBooks];
-  epoch_t book_epoch_q      [NumBooks];
-
-  // Only the bits above the slot decide the window test
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic in_window(input logic valid, input key_t key, input key_t anchor);
-    key_t offset;
-    offset = key - anchor;
-    return !valid || (offset[KeyW-1:SlotW] == '0);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  event_t     ev_s3;
+  logic       stale_book_s3;
+  logic       anchor_valid_s3;
+  key_t       anchor_s3;
+  store_loc_e loc0_s3;
+  store_loc_e loc1_s3;
+  logic       wrap_next_s3;
+  logic       sel_anchor_valid_q[       2];
+  key_t       sel_anchor_key_q  [       2];
+  logic       stale_q           [NumBooks];
+  epoch_t     book_epoch_q      [NumBooks];
 
   assign ev_s3 = ordtab_sched_event_s3.ev;
   assign event_pass_s3 = ordtab_sched_valid_s3;
   assign event_clear_s3 = ev_s3.event_type == EvClear;
   assign event_side_s3 = book_side(ev_s3.book, ordtab_sched_event_s3.side);
-  // A wrap found in S+5 of the previous event of the book drops this event in
-  // the same cycle, because the flag is only set at the end of it.
+  // An error found in S+5 of the previous event of the book drops this event
+  // in the same cycle, because the flag is only set at the end of it.
   assign stale_book_s3 = stale_q[ev_s3.book] || wrap_next_s3;
 
-  // The append in the previous cycle may empty the side, which the anchor
-  // flops only show a cycle later.
-  assign anchor_valid_s3 = sel_anchor_valid_q[ordtab_sched_event_s3.side] &&
-                           !(refill_release_valid && (refill_release_side == event_side_s3));
-  assign anchor_s3 = sel_anchor_key_q[ordtab_sched_event_s3.side];
-  assign inside0_s3 = !anchor_valid_s3 || in_window(
-      ordtab_sched_event_s3.change0.valid, ordtab_sched_event_s3.change0.key, anchor_s3
-  );
-  assign inside1_s3 = !anchor_valid_s3 || in_window(
-      ordtab_sched_event_s3.change1.valid, ordtab_sched_event_s3.change1.key, anchor_s3
-  );
-  assign window_fail_s3  = !event_clear_s3 && !ev_s3.drop && !stale_book_s3 &&
-                           !(inside0_s3 && inside1_s3);
-  assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3 && !window_fail_s3);
+  // The anchor flops were taken in S+2. A switch in this cycle and the
+  // release by the previous event of the side in its S+5 are taken here.
+  always_comb begin
+    anchor_valid_s3 = sel_anchor_valid_q[ordtab_sched_event_s3.side];
+    anchor_s3       = sel_anchor_key_q[ordtab_sched_event_s3.side];
+    if (switch_valid && (switch_side == event_side_s3)) begin
+      anchor_valid_s3 = 1'b1;
+      anchor_s3       = switch_key;
+    end
+    if (release_s5 && (release_side_s5 == event_side_s3)) begin
+      anchor_valid_s3 = 1'b0;
+    end
+  end
+
+  assign loc0_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change0.key, anchor_s3);
+  assign loc1_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change1.key, anchor_s3);
+  assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3);
 
   // ---------------------------------------------------------------------------
   // Ladder pass
@@ -232,6 +331,31 @@ module sdw_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Overflow changes of the event, S+3 and S+4
+  // ---------------------------------------------------------------------------
+  // The first change deeper than the window goes out in S+3, so its result
+  // is back in S+5 with the slot A read. Only a modify with both changes
+  // there needs the S+4 slot, and its record takes the late path.
+  logic          ovf0_s3;
+  logic          ovf1_s3;
+  logic          ovf_event_s3;
+  logic          ovf_clear_s3;
+  logic          ovf_first1_s3;
+  // Only the key and the deltas go to the store
+  /* verilator lint_off UNUSEDSIGNAL */
+  level_change_t ovf_change_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ovf0_s3 = event_pass_s3 && event_commit_s3 && !event_clear_s3 &&
+                   ordtab_sched_event_s3.change0.valid && (loc0_s3 == LocOvf);
+  assign ovf1_s3 = event_pass_s3 && event_commit_s3 && !event_clear_s3 &&
+                   ordtab_sched_event_s3.change1.valid && (loc1_s3 == LocOvf);
+  assign ovf_event_s3 = ovf0_s3 || ovf1_s3;
+  assign ovf_clear_s3 = event_pass_s3 && event_clear_s3;
+  assign ovf_first1_s3 = !ovf0_s3;
+  assign ovf_change_s3 = ovf0_s3 ? ordtab_sched_event_s3.change0 : ordtab_sched_event_s3.change1;
+
+  // ---------------------------------------------------------------------------
   // Event record, S+3 to S+4
   // ---------------------------------------------------------------------------
   event_t        ev_next_s3;
@@ -242,19 +366,18 @@ module sdw_sched
   logic          clear_s4;
   level_change_t change0_s4;
   level_change_t change1_s4;
+  store_loc_e    loc0_s4;
+  store_loc_e    loc1_s4;
+  logic          ovf_a_s4;
+  logic          ovf_b_s4;
+  logic          ovf_first1_s4;
 
   always_comb begin
     ev_next_s3 = ev_s3;
-    if (!event_clear_s3 && !ev_s3.drop) begin
-      if (stale_book_s3) begin
-        ev_next_s3.drop  = 1'b1;
-        ev_next_s3.stale = 1'b1;
-        ev_next_s3.error = ErrNone;
-      end else if (window_fail_s3) begin
-        ev_next_s3.drop  = 1'b1;
-        ev_next_s3.stale = 1'b1;
-        ev_next_s3.error = ErrWindow;
-      end
+    if (!event_clear_s3 && !ev_s3.drop && stale_book_s3) begin
+      ev_next_s3.drop  = 1'b1;
+      ev_next_s3.stale = 1'b1;
+      ev_next_s3.error = ErrNone;
     end
   end
 
@@ -276,6 +399,11 @@ module sdw_sched
       change1_s4 <= ordtab_sched_event_s3.change1;
       change0_s4.valid <= ordtab_sched_event_s3.change0.valid && event_commit_s3 && !event_clear_s3;
       change1_s4.valid <= ordtab_sched_event_s3.change1.valid && event_commit_s3 && !event_clear_s3;
+      loc0_s4 <= loc0_s3;
+      loc1_s4 <= loc1_s3;
+      ovf_a_s4 <= ovf_event_s3;
+      ovf_b_s4 <= ovf0_s3 && ovf1_s3;
+      ovf_first1_s4 <= ovf_first1_s3;
     end
   end
 
@@ -286,55 +414,156 @@ module sdw_sched
   /* verilator lint_off UNUSEDSIGNAL */
   ladder_result_t result_s4;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic           deep0_s4;
+  logic           deep1_s4;
+  logic           held0_s4;
+  logic           held1_s4;
   logic           store0_s4;
   logic           store1_s4;
   logic           swap_s4;
   book_side_t     side_bs_s4;
   logic           wrap_ladder_s4;
+  logic           event_b_s4;
 
   assign result_s4 = ladder_sched_result_s4;
   assign side_bs_s4 = book_side(ev_s4.book, side_s4);
-  assign store0_s4 = change0_s4.valid && !result_s4.change0.in_ladder;
-  assign store1_s4 = change1_s4.valid && !result_s4.change1.in_ladder;
+  assign deep0_s4 = change0_s4.valid && (loc0_s4 == LocDeep);
+  assign deep1_s4 = change1_s4.valid && (loc1_s4 == LocDeep);
+  assign held0_s4 = change0_s4.valid && (loc0_s4 == LocHeld);
+  assign held1_s4 = change1_s4.valid && (loc1_s4 == LocHeld);
+  assign store0_s4 = deep0_s4 && !result_s4.change0.in_ladder;
+  assign store1_s4 = deep1_s4 && !result_s4.change1.in_ladder;
 
   // A change that needs a store read takes slot A, so its value is ready for
   // the record in S+5. When both do, the insertion of the modify goes first:
   // it is the only one that can wrap, and a wrap seen in S+5 still drops the
   // next event of the book.
-  assign swap_s4 = change1_s4.valid && store1_s4;
+  assign swap_s4 = deep1_s4 && (store1_s4 || !deep0_s4);
   assign wrap_ladder_s4 = (change0_s4.valid && result_s4.change0.in_ladder &&
                            result_s4.change0.qty_wrap) ||
                           (change1_s4.valid && result_s4.change1.in_ladder &&
                            result_s4.change1.qty_wrap);
+  assign event_b_s4 = valid_s4 && !clear_s4 && (swap_s4 ? deep0_s4 : deep1_s4);
+
+  // Slot B in an even cycle that the event leaves takes a restore of a slide
+  // or a held write. Neither needs a read.
+  logic       slide_write_valid;
+  book_side_t slide_write_side;
+  key_t       slide_write_key;
+  qty_t       slide_write_qty;
+  count_t     slide_write_count;
+  logic       slide_write_take;
+  logic       drain_valid;
+  book_side_t drain_side;
+  key_t       drain_key;
+  qty_t       drain_qty;
+  count_t     drain_count;
+  logic       drain_take;
+  logic       drain_enable;
+
+  assign slide_write_take = slide_write_valid && !phase_odd_q && !event_b_s4;
+  assign drain_take = drain_valid && drain_enable && !phase_odd_q && !event_b_s4 &&
+                      !slide_write_take;
 
   always_comb begin
-    sched_deep_a_valid_s4  = valid_s4 && (clear_s4 || (swap_s4 ? change1_s4.valid :
-                                                                 change0_s4.valid));
-    sched_deep_a_clear_s4 = clear_s4;
-    sched_deep_a_side_s4 = side_bs_s4;
+    sched_deep_a_valid_s4  = valid_s4 && (clear_s4 || (swap_s4 ? deep1_s4 : deep0_s4));
+    sched_deep_a_clear_s4  = clear_s4;
+    sched_deep_a_side_s4   = side_bs_s4;
     sched_deep_a_change_s4 = swap_s4 ? change1_s4 : change0_s4;
-    sched_deep_a_store_s4 = swap_s4 ? store1_s4 : store0_s4;
-    sched_deep_a_qty_s4 = swap_s4 ? result_s4.change1.qty : result_s4.change0.qty;
-    sched_deep_a_count_s4 = swap_s4 ? result_s4.change1.count : result_s4.change0.count;
+    sched_deep_a_store_s4  = swap_s4 ? store1_s4 : store0_s4;
+    sched_deep_a_qty_s4    = swap_s4 ? result_s4.change1.qty : result_s4.change0.qty;
+    sched_deep_a_count_s4  = swap_s4 ? result_s4.change1.count : result_s4.change0.count;
 
-    sched_deep_b_valid_s4  = valid_s4 && !clear_s4 && (swap_s4 ? change0_s4.valid :
-                                                                 change1_s4.valid);
-    sched_deep_b_side_s4 = side_bs_s4;
+    sched_deep_b_valid_s4  = event_b_s4 || slide_write_take || drain_take;
+    sched_deep_b_side_s4   = side_bs_s4;
     sched_deep_b_change_s4 = swap_s4 ? change0_s4 : change1_s4;
-    sched_deep_b_store_s4 = swap_s4 ? store0_s4 : store1_s4;
-    sched_deep_b_qty_s4 = swap_s4 ? result_s4.change0.qty : result_s4.change1.qty;
-    sched_deep_b_count_s4 = swap_s4 ? result_s4.change0.count : result_s4.change1.count;
+    sched_deep_b_store_s4  = swap_s4 ? store0_s4 : store1_s4;
+    sched_deep_b_qty_s4    = swap_s4 ? result_s4.change0.qty : result_s4.change1.qty;
+    sched_deep_b_count_s4  = swap_s4 ? result_s4.change0.count : result_s4.change1.count;
+    if (!event_b_s4) begin
+      sched_deep_b_side_s4 = slide_write_take ? slide_write_side : drain_side;
+      sched_deep_b_change_s4 = '{
+          valid: 1'b1,
+          key: slide_write_take ? slide_write_key : drain_key,
+          dqty: '0,
+          dcount: 2'b00
+      };
+      sched_deep_b_store_s4 = 1'b0;
+      sched_deep_b_qty_s4 = slide_write_take ? slide_write_qty : drain_qty;
+      sched_deep_b_count_s4 = slide_write_take ? slide_write_count : drain_count;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Held writes
+  // ---------------------------------------------------------------------------
+  logic [NumBookSides-1:0] held_busy;
+  logic [NumBookSides-1:0] drain_recent_q;
+  logic [NumBookSides-1:0] drain_recent;
+
+  sdw_sched_held u_held (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_held_write_valid ({valid_s4 && held1_s4, valid_s4 && held0_s4}),
+      .sched_held_write_side  (side_bs_s4),
+      .sched_held_write_key   ({change1_s4.key, change0_s4.key}),
+      .sched_held_write_qty   ({result_s4.change1.qty, result_s4.change0.qty}),
+      .sched_held_write_count ({result_s4.change1.count, result_s4.change0.count}),
+      .sched_held_direct_valid({valid_s4 && deep1_s4, valid_s4 && deep0_s4}),
+      .sched_held_direct_key  ({change1_s4.key, change0_s4.key}),
+      .sched_held_clear_valid (valid_s4 && clear_s4),
+      .sched_held_clear_book  (ev_s4.book),
+      .sched_held_anchor_valid(anchor_valid_q),
+      .sched_held_anchor_key  (anchor_key_q),
+      .sched_held_anchor_moved(anchor_moved_q),
+      .held_sched_drain_valid (drain_valid),
+      .held_sched_drain_side  (drain_side),
+      .held_sched_drain_key   (drain_key),
+      .held_sched_drain_qty   (drain_qty),
+      .held_sched_drain_count (drain_count),
+      .sched_held_drain_take  (drain_take),
+      .held_sched_side_busy   (held_busy)
+  );
+
+  always_comb begin
+    drain_recent = drain_recent_q;
+    if (drain_take) drain_recent[drain_side] = 1'b1;
+  end
+
+  // Drains issued in the last two cycles may still be writing
+  logic [NumBookSides-1:0] drain_last_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_last_q   <= '0;
+      drain_recent_q <= '0;
+    end else begin
+      drain_last_q <= '0;
+      if (drain_take) drain_last_q[drain_side] <= 1'b1;
+      drain_recent_q <= drain_last_q;
+      if (drain_take) drain_recent_q[drain_side] <= 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
   // Event record, S+4 to S+5
   // ---------------------------------------------------------------------------
-  event_done_t done_next_s4;
-  logic        valid_s5;
-  event_done_t done_s5;
-  logic        swap_s5;
-  logic        store_a_s5;
-  logic        store_b_s5;
+  event_done_t       done_next_s4;
+  logic              valid_s5;
+  event_done_t       done_s5;
+  logic              swap_s5;
+  logic              store_a_s5;
+  logic              store_b_s5;
+  logic              commit_s5;
+  logic              clear_s5;
+  book_side_t        side_bs_s5;
+  logic        [1:0] dcount0_s5;
+  logic        [1:0] dcount1_s5;
+  logic              in0_s5;
+  logic              in1_s5;
+  logic              ovf_a_s5;
+  logic              ovf_b_s5;
+  logic              ovf_first1_s5;
 
   always_comb begin
     done_next_s4 = '0;
@@ -370,29 +599,142 @@ module sdw_sched
 
   always_ff @(posedge clk) begin
     if (valid_s4) begin
-      done_s5    <= done_next_s4;
-      swap_s5    <= swap_s4;
-      store_a_s5 <= sched_deep_a_valid_s4 && !clear_s4 && sched_deep_a_store_s4;
-      store_b_s5 <= sched_deep_b_valid_s4 && sched_deep_b_store_s4;
+      done_s5       <= done_next_s4;
+      swap_s5       <= swap_s4;
+      store_a_s5    <= sched_deep_a_valid_s4 && !clear_s4 && sched_deep_a_store_s4;
+      store_b_s5    <= event_b_s4 && sched_deep_b_store_s4;
+      commit_s5     <= commit_s4;
+      clear_s5      <= clear_s4;
+      side_bs_s5    <= side_bs_s4;
+      dcount0_s5    <= change0_s4.dcount;
+      dcount1_s5    <= change1_s4.dcount;
+      in0_s5        <= result_s4.change0.in_ladder;
+      in1_s5        <= result_s4.change1.in_ladder;
+      ovf_a_s5      <= ovf_a_s4;
+      ovf_b_s5      <= ovf_b_s4;
+      ovf_first1_s5 <= ovf_first1_s4;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overflow port
+  // ---------------------------------------------------------------------------
+  logic        slide_ovf_valid;
+  ovf_op_t     slide_ovf_op;
+  logic        slide_ovf_ready;
+  ovf_owner_e  owner_s0;
+  ovf_owner_e  owner_s1;
+  ovf_owner_e  owner_s2;
+  ovf_result_t ovf_result;
+
+  always_comb begin
+    sched_ovf_op_valid = 1'b0;
+    sched_ovf_op       = slide_ovf_op;
+    owner_s0           = OwnNone;
+    slide_ovf_ready    = 1'b0;
+    if (ovf_event_s3 || ovf_clear_s3) begin
+      sched_ovf_op_valid     = 1'b1;
+      sched_ovf_op           = '0;
+      sched_ovf_op.kind      = ovf_clear_s3 ? OvfClear : OvfUpdate;
+      sched_ovf_op.book_side = event_side_s3;
+      sched_ovf_op.key       = ovf_change_s3.key;
+      sched_ovf_op.dqty      = ovf_change_s3.dqty;
+      sched_ovf_op.dcount    = ovf_change_s3.dcount;
+      owner_s0               = ovf_clear_s3 ? OwnClear : OwnEvent0;
+    end else if (valid_s4 && ovf_b_s4) begin
+      sched_ovf_op_valid     = 1'b1;
+      sched_ovf_op           = '0;
+      sched_ovf_op.kind      = OvfUpdate;
+      sched_ovf_op.book_side = side_bs_s4;
+      sched_ovf_op.key       = change1_s4.key;
+      sched_ovf_op.dqty      = change1_s4.dqty;
+      sched_ovf_op.dcount    = change1_s4.dcount;
+      owner_s0               = OwnEvent1;
+    end else if (slide_ovf_valid) begin
+      sched_ovf_op_valid = 1'b1;
+      slide_ovf_ready    = 1'b1;
+      owner_s0           = OwnSlide;
+    end else if (snap_sched_ovf_valid) begin
+      sched_ovf_op_valid     = 1'b1;
+      sched_ovf_op           = '0;
+      sched_ovf_op.kind      = OvfFind;
+      sched_ovf_op.book_side = snap_sched_ovf_side;
+      sched_ovf_op.key       = snap_sched_ovf_key;
+      sched_ovf_op.limit     = {1'b0, {(KeyW - 1) {1'b1}}};
+      owner_s0               = OwnSnap;
+    end
+  end
+
+  assign sched_snap_ovf_ready  = snap_sched_ovf_valid && (owner_s0 == OwnSnap);
+  assign sched_snap_ovf_valid  = ovf_sched_result.valid && (owner_s2 == OwnSnap);
+  assign sched_snap_ovf_result = ovf_sched_result;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_s1 <= OwnNone;
+      owner_s2 <= OwnNone;
+    end else begin
+      owner_s1 <= owner_s0;
+      owner_s2 <= owner_s1;
+    end
+  end
+
+  assign ovf_result = ovf_sched_result;
+
+  // Overflow levels per side
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NumBookSides; s++) ovf_levels_q[s] <= '0;
+    end else if (ovf_result.valid) begin
+      case (ovf_result.kind)
+        OvfUpdate, OvfInsert: begin
+          ovf_levels_q[ovf_result.book_side] <= ovf_levels_q[ovf_result.book_side] +
+              (OvfIdxW + 1)'(ovf_result.created) - (OvfIdxW + 1)'(ovf_result.emptied);
+        end
+        OvfTake: begin
+          ovf_levels_q[ovf_result.book_side] <= ovf_levels_q[ovf_result.book_side] -
+              (OvfIdxW + 1)'(ovf_result.num_levels != '0);
+        end
+        OvfClear: begin
+          ovf_levels_q[{ovf_result.book_side[BookSideW-1:1], SideBid}] <= '0;
+          ovf_levels_q[{ovf_result.book_side[BookSideW-1:1], SideAsk}] <= '0;
+        end
+        default: ;
+      endcase
     end
   end
 
   // ---------------------------------------------------------------------------
   // Store results, S+5 and S+6
   // ---------------------------------------------------------------------------
-  event_done_t done_fill_s5;
-  logic        wrap_a_s5;
-  logic        valid_s6;
-  event_done_t done_s6;
-  logic        swap_s6;
-  event_done_t done_fill_s6;
-  logic        wrap_b_s6;
-  logic        late_s5;
+  event_done_t       done_fill_s5;
+  logic              wrap_a_s5;
+  logic              ovf_here_s5;
+  logic              ovf_err_s5;
+  logic              valid_s6;
+  event_done_t       done_s6;
+  logic              swap_s6;
+  logic              store_b_s6;
+  logic              ovf_b_s6;
+  logic              in1_s6;
+  logic        [1:0] dcount0_s6;
+  logic        [1:0] dcount1_s6;
+  book_side_t        side_bs_s6;
+  logic              park_s6;
+  event_done_t       done_fill_s6;
+  logic              wrap_b_s6;
+  logic              ovf_here_s6;
+  logic              ovf_err_s6;
+  logic              late_s5;
+  logic              park_s5;
 
   assign wrap_a_s5 = store_a_s5 && deep_sched_a_wrap_s5;
-  assign wrap_next_s3 = valid_s5 && wrap_a_s5 && (done_s5.ev.book == ev_s3.book) &&
+  assign ovf_here_s5 = valid_s5 && ovf_a_s5 && (owner_s2 == OwnEvent0);
+  assign ovf_err_s5 = ovf_here_s5 && (ovf_result.full || ovf_result.qty_wrap);
+  assign wrap_next_s3 = valid_s5 && (wrap_a_s5 || ovf_err_s5) &&
+                        (done_s5.ev.book == ev_s3.book) &&
                         (done_s5.ev.epoch == book_epoch_q[ev_s3.book]);
-  assign late_s5 = store_a_s5 && store_b_s5;
+  assign late_s5 = (store_a_s5 && store_b_s5) || ovf_b_s5;
 
   always_comb begin
     done_fill_s5 = done_s5;
@@ -409,6 +751,28 @@ module sdw_sched
       done_fill_s5.ev.stale = 1'b1;
       done_fill_s5.ev.error = ErrQtyOvf;
     end
+
+    // A level the event creates and loses to a full store is reported gone
+    if (ovf_here_s5) begin
+      if (ovf_first1_s5) begin
+        if (!in1_s5 || ovf_result.full) begin
+          done_fill_s5.change1.qty   = ovf_result.level0.qty;
+          done_fill_s5.change1.count = ovf_result.level0.count;
+        end
+      end else begin
+        if (!in0_s5 || ovf_result.full) begin
+          done_fill_s5.change0.qty   = ovf_result.level0.qty;
+          done_fill_s5.change0.count = ovf_result.level0.count;
+        end
+      end
+      if (ovf_result.qty_wrap) begin
+        done_fill_s5.ev.stale = 1'b1;
+        done_fill_s5.ev.error = ErrQtyOvf;
+      end else if (ovf_result.full) begin
+        done_fill_s5.ev.stale = 1'b1;
+        if (done_s5.ev.error == ErrNone) done_fill_s5.ev.error = ErrOvfFull;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -421,63 +785,183 @@ module sdw_sched
 
   always_ff @(posedge clk) begin
     if (valid_s5 && late_s5) begin
-      done_s6 <= done_fill_s5;
-      swap_s6 <= swap_s5;
+      done_s6    <= done_fill_s5;
+      swap_s6    <= swap_s5;
+      store_b_s6 <= store_b_s5;
+      ovf_b_s6   <= ovf_b_s5;
+      in1_s6     <= in1_s5;
+      dcount0_s6 <= dcount0_s5;
+      dcount1_s6 <= dcount1_s5;
+      side_bs_s6 <= side_bs_s5;
+      park_s6    <= park_s5;
     end
   end
 
-  assign wrap_b_s6 = valid_s6 && deep_sched_b_wrap_s6;
+  assign wrap_b_s6   = valid_s6 && store_b_s6 && deep_sched_b_wrap_s6;
+  assign ovf_here_s6 = valid_s6 && ovf_b_s6 && (owner_s2 == OwnEvent1);
+  assign ovf_err_s6  = ovf_here_s6 && (ovf_result.full || ovf_result.qty_wrap);
 
   always_comb begin
     done_fill_s6 = done_s6;
-    if (swap_s6) begin
-      done_fill_s6.change0.qty   = deep_sched_b_qty_s6;
-      done_fill_s6.change0.count = deep_sched_b_count_s6;
-    end else begin
-      done_fill_s6.change1.qty   = deep_sched_b_qty_s6;
-      done_fill_s6.change1.count = deep_sched_b_count_s6;
+    if (store_b_s6) begin
+      if (swap_s6) begin
+        done_fill_s6.change0.qty   = deep_sched_b_qty_s6;
+        done_fill_s6.change0.count = deep_sched_b_count_s6;
+      end else begin
+        done_fill_s6.change1.qty   = deep_sched_b_qty_s6;
+        done_fill_s6.change1.count = deep_sched_b_count_s6;
+      end
     end
     if (wrap_b_s6) begin
       done_fill_s6.ev.stale = 1'b1;
       done_fill_s6.ev.error = ErrQtyOvf;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Done bundle
-  // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_egress_valid_s6 <= 1'b0;
-    end else begin
-      sched_egress_valid_s6 <= valid_s6 || (valid_s5 && !late_s5);
+    if (ovf_here_s6) begin
+      if (!in1_s6 || ovf_result.full) begin
+        done_fill_s6.change1.qty   = ovf_result.level0.qty;
+        done_fill_s6.change1.count = ovf_result.level0.count;
+      end
+      if (ovf_result.qty_wrap) begin
+        done_fill_s6.ev.stale = 1'b1;
+        done_fill_s6.ev.error = ErrQtyOvf;
+      end else if (ovf_result.full) begin
+        done_fill_s6.ev.stale = 1'b1;
+        if (done_s6.ev.error == ErrNone) done_fill_s6.ev.error = ErrOvfFull;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_s6) begin
-      sched_egress_done_s6 <= done_fill_s6;
-    end else if (valid_s5 && !late_s5) begin
-      sched_egress_done_s6 <= done_fill_s5;
+  // ---------------------------------------------------------------------------
+  // Record output and parking
+  // ---------------------------------------------------------------------------
+  logic        [NumBooks-1:0] book_hold;
+  logic        [NumBooks-1:0] book_parked;
+  logic                       lost_valid;
+  book_t                      lost_book;
+  logic                       park_valid;
+  event_done_t                park_done;
+  logic                       park_force;
+
+  assign park_valid = valid_s6 || (valid_s5 && !late_s5);
+  assign park_done  = valid_s6 ? done_fill_s6 : done_fill_s5;
+  assign park_force = valid_s6 ? park_s6 : park_s5;
+
+  sdw_sched_park u_park (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .sched_park_valid      (park_valid),
+      .sched_park_done       (park_done),
+      .sched_park_force      (park_force),
+      .sched_park_hold       (book_hold),
+      .sched_park_lost_valid (lost_valid),
+      .sched_park_lost_book  (lost_book),
+      .park_egress_valid     (sched_egress_valid_s6),
+      .park_egress_done      (sched_egress_done_s6),
+      .park_sched_book_parked(book_parked)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Level totals
+  // ---------------------------------------------------------------------------
+  // Each side counts its live levels from the ladder results and from the
+  // store results of changes below the ladder.
+  typedef logic signed [2:0] delta_t;
+
+  function automatic delta_t store_delta(input logic [1:0] dcount, input count_t count);
+    if ((dcount == 2'b01) && (count == count_t'(1))) return delta_t'(1);
+    if ((dcount == 2'b11) && (count == '0)) return -delta_t'(1);
+    return '0;
+  endfunction
+
+  function automatic level_total_t widen(input delta_t delta);
+    return {{(TotalW - 3) {delta[2]}}, delta};
+  endfunction
+
+  // Only the level flags of the result are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic delta_t ovf_delta(input ovf_result_t result);
+    return delta_t'(result.created) - delta_t'(result.emptied);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  delta_t       delta_s4;
+  delta_t       delta_s5;
+  delta_t       delta_s6;
+  level_total_t total_after_s5;
+
+  always_comb begin
+    delta_s4 = '0;
+    if (valid_s4 && commit_s4 && !clear_s4) begin
+      if (change0_s4.valid && result_s4.change0.in_ladder) begin
+        delta_s4 = delta_s4 + delta_t'(result_s4.change0.created) -
+                   delta_t'(result_s4.change0.emptied);
+      end
+      if (change1_s4.valid && result_s4.change1.in_ladder) begin
+        delta_s4 = delta_s4 + delta_t'(result_s4.change1.created) -
+                   delta_t'(result_s4.change1.emptied);
+      end
+    end
+
+    delta_s5 = '0;
+    if (valid_s5 && store_a_s5) begin
+      delta_s5 = store_delta(swap_s5 ? dcount1_s5 : dcount0_s5, deep_sched_a_count_s5);
+    end
+    if (ovf_here_s5 && !(ovf_first1_s5 ? in1_s5 : in0_s5)) begin
+      delta_s5 = delta_s5 + ovf_delta(ovf_result);
+    end
+
+    delta_s6 = '0;
+    if (valid_s6 && store_b_s6) begin
+      delta_s6 = store_delta(swap_s6 ? dcount0_s6 : dcount1_s6, deep_sched_b_count_s6);
+    end
+    if (ovf_here_s6 && !in1_s6) begin
+      delta_s6 = delta_s6 + ovf_delta(ovf_result);
+    end
+  end
+
+  assign total_after_s5 = total_q[side_bs_s5] + widen(delta_s5);
+
+  // The side becomes empty with this event, so its anchor goes now. A late
+  // event is a modify, which leaves a level behind.
+  assign release_s5      = valid_s5 && commit_s5 && !clear_s5 && !late_s5 &&
+                           anchor_valid_q[side_bs_s5] && (total_after_s5 == '0);
+  assign release_side_s5 = side_bs_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if ((valid_s4 && (side_bs_s4 == book_side_t'(s))) ||
+            (valid_s5 && (side_bs_s5 == book_side_t'(s))) ||
+            (valid_s6 && (side_bs_s6 == book_side_t'(s)))) begin
+          total_q[s] <= total_q[s] +
+              widen((valid_s4 && (side_bs_s4 == book_side_t'(s))) ? delta_s4 : delta_t'(0)) +
+              widen((valid_s5 && (side_bs_s5 == book_side_t'(s))) ? delta_s5 : delta_t'(0)) +
+              widen((valid_s6 && (side_bs_s6 == book_side_t'(s))) ? delta_s6 : delta_t'(0));
+        end
+        if (valid_s4 && clear_s4 && (side_bs_s4[BookSideW-1:1] == book_t'(s >> 1))) begin
+          total_q[s] <= '0;
+        end
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stale flags and requests
   // ---------------------------------------------------------------------------
-  // Errors are raised from S+3 to S+6. One found after a clear of the book
-  // belongs to the old epoch and leaves the flag alone.
-  logic   raise_window_s3;
+  // Errors are raised from S+4 to S+6, and by a slide that lost a level. One
+  // found after a clear of the book belongs to the old epoch and leaves the
+  // flag alone.
   logic   raise_ladder_s4;
   logic   raise_a_s5;
   logic   raise_b_s6;
   logic   pending_q       [NumBooks];
   epoch_t pending_epoch_q [NumBooks];
 
-  assign raise_window_s3 = event_pass_s3 && window_fail_s3;
   assign raise_ladder_s4 = valid_s4 && wrap_ladder_s4;
-  assign raise_a_s5      = valid_s5 && wrap_a_s5;
-  assign raise_b_s6      = wrap_b_s6;
+  assign raise_a_s5      = valid_s5 && (wrap_a_s5 || ovf_err_s5);
+  assign raise_b_s6      = wrap_b_s6 || ovf_err_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,7 +982,7 @@ module sdw_sched
             (done_s6.ev.epoch == book_epoch_q[b])) begin
           stale_q[b] <= 1'b1;
         end
-        if (raise_window_s3 && (ev_s3.book == book_t'(b))) begin
+        if (lost_valid && (lost_book == book_t'(b))) begin
           stale_q[b] <= 1'b1;
         end
         if (event_pass_s3 && event_clear_s3 && (ev_s3.book == book_t'(b))) begin
@@ -541,10 +1025,7 @@ module sdw_sched
         if (request_found && (request_book == book_t'(b))) begin
           pending_q[b] <= 1'b0;
         end
-        if (raise_window_s3 && (ev_s3.book == book_t'(b))) begin
-          pending_q[b]       <= 1'b1;
-          pending_epoch_q[b] <= ev_s3.epoch;
-        end else if (raise_ladder_s4 && (ev_s4.book == book_t'(b))) begin
+        if (raise_ladder_s4 && (ev_s4.book == book_t'(b))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= ev_s4.epoch;
         end else if (raise_a_s5 && (done_s5.ev.book == book_t'(b))) begin
@@ -553,8 +1034,179 @@ module sdw_sched
         end else if (raise_b_s6 && (done_s6.ev.book == book_t'(b))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= done_s6.ev.epoch;
+        end else if (lost_valid && (lost_book == book_t'(b))) begin
+          pending_q[b]       <= 1'b1;
+          pending_epoch_q[b] <= book_epoch_q[b];
         end
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slides
+  // ---------------------------------------------------------------------------
+  logic       [             6:0] start_history_q;
+  logic                          pipe_empty;
+  logic                          slide_find_valid;
+  book_side_t                    slide_find_side;
+  key_t                          slide_find_key;
+  key_t                          slide_find_anchor;
+  logic                          slide_find_first;
+  book_side_t                    slide_read_side;
+  key_t                          slide_read_key;
+  logic       [NumBookSides-1:0] slide_busy;
+  logic                          slide_stall;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_history_q <= '0;
+      slide_read_r1   <= 1'b0;
+      snap_read_r1    <= 1'b0;
+    end else begin
+      start_history_q <= {start_history_q[5:0], ingress_sched_start_s0};
+      slide_read_r1   <= slide_read_valid;
+      snap_read_r1    <= sched_snap_read_ready;
+    end
+  end
+
+  assign pipe_empty = (start_history_q == '0) && !ingress_sched_start_s0 && !valid_s6;
+
+  sdw_sched_slide u_slide (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_slide_phase_odd       (phase_odd_q),
+      .ladder_slide_result_s4      (result_s4),
+      .sched_slide_event_valid_s4  (valid_s4 && commit_s4 && !clear_s4),
+      .sched_slide_event_side_s4   (side_bs_s4),
+      .sched_slide_change0_s4      (change0_s4),
+      .sched_slide_change1_s4      (change1_s4),
+      .sched_slide_loc0_s4         (loc0_s4),
+      .sched_slide_loc1_s4         (loc1_s4),
+      .sched_slide_anchor_valid    (anchor_valid_q),
+      .sched_slide_anchor_key      (anchor_key_q),
+      .deep_slide_summary          (deep_sched_summary),
+      .sched_slide_ovf_empty       (~ovf_nonempty),
+      .sched_slide_ovf_occupancy   (ovf_sched_occupancy),
+      .sched_slide_drain_recent    (drain_recent),
+      .sched_slide_pipe_empty      (pipe_empty),
+      .slide_sched_park_s5         (park_s5),
+      .slide_sched_book_hold       (book_hold),
+      .slide_sched_switch_valid    (switch_valid),
+      .slide_sched_switch_side     (switch_side),
+      .slide_sched_switch_key      (switch_key),
+      .slide_sched_stall           (slide_stall),
+      .slide_sched_refill_pause    (refill_pause),
+      .slide_sched_side_moving     (side_moving),
+      .slide_sched_kill_valid      (refill_kill_valid),
+      .slide_sched_kill_side       (refill_kill_side),
+      .slide_sched_side_busy       (slide_busy),
+      .slide_sched_find_valid      (slide_find_valid),
+      .slide_sched_find_side       (slide_find_side),
+      .slide_sched_find_key        (slide_find_key),
+      .slide_sched_find_anchor     (slide_find_anchor),
+      .slide_sched_find_first      (slide_find_first),
+      .sched_slide_find_valid      (slide_found_valid),
+      .sched_slide_find_num        (deep_sched_find_num_f3),
+      .sched_slide_find_exhausted  (deep_sched_find_exhausted_f3),
+      .sched_slide_find_keys       (deep_sched_find_keys_f3),
+      .slide_sched_read_valid      (slide_read_valid),
+      .slide_sched_read_side       (slide_read_side),
+      .slide_sched_read_key        (slide_read_key),
+      .sched_slide_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
+      .sched_slide_read_qty_r1     (deep_sched_read_qty_r1),
+      .sched_slide_read_count_r1   (deep_sched_read_count_r1),
+      .slide_sched_ovf_valid       (slide_ovf_valid),
+      .slide_sched_ovf_op          (slide_ovf_op),
+      .sched_slide_ovf_ready       (slide_ovf_ready),
+      .sched_slide_ovf_result_valid(ovf_result.valid && (owner_s2 == OwnSlide)),
+      .sched_slide_ovf_result      (ovf_result),
+      .slide_sched_write_valid     (slide_write_valid),
+      .slide_sched_write_side      (slide_write_side),
+      .slide_sched_write_key       (slide_write_key),
+      .slide_sched_write_qty       (slide_write_qty),
+      .slide_sched_write_count     (slide_write_count),
+      .sched_slide_write_ready     (slide_write_take),
+      .slide_deep_clear_valid      (sched_deep_clear_valid),
+      .slide_deep_clear_side       (sched_deep_clear_side),
+      .slide_deep_clear_mask       (sched_deep_clear_mask),
+      .slide_sched_lost_valid      (lost_valid),
+      .slide_sched_lost_book       (lost_book),
+      .slide_regs_slide            (sched_regs_slide),
+      .slide_regs_slide_side       (sched_regs_slide_side)
+  );
+
+  // Held writes wait while the engine moves levels
+  assign drain_enable            = !(|side_moving);
+  assign sched_ingress_stall     = slide_stall;
+  assign sched_snap_side_busy    = slide_busy | held_busy;
+  assign sched_ingress_block     = snap_sched_block;
+  assign sched_snap_anchor_valid = anchor_valid_q;
+  assign sched_snap_anchor_key   = anchor_key_q;
+
+  // Books with an event between its start and its record
+  book_t [6:0] start_book_q;
+
+  always_ff @(posedge clk) begin
+    if (ingress_sched_start_s0) start_book_q[0] <= ingress_sched_book_s0;
+    for (int k = 1; k < 7; k++) begin
+      if (start_history_q[k-1]) start_book_q[k] <= start_book_q[k-1];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBooks; b++) begin
+      sched_snap_book_busy[b] = book_parked[b] || sched_snap_side_busy[
+          book_side(book_t'(b), SideBid)] || sched_snap_side_busy[book_side(book_t'(b), SideAsk)] ||
+          (ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b)));
+      for (int k = 0; k < 7; k++) begin
+        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) begin
+          sched_snap_book_busy[b] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Find-next and level read ports
+  // ---------------------------------------------------------------------------
+  // A walk search uses an even cycle that no refill or slide search takes,
+  // and a walk read a cycle the store, the slide and the refills leave
+  assign sched_snap_find_ready = snap_sched_find_valid && !phase_odd_q && !refill_find_valid &&
+                                 !slide_find_valid;
+  assign sched_snap_read_ready = snap_sched_read_valid && deep_sched_read_grant &&
+                                 !slide_read_valid && !refill_read_valid;
+  assign sched_snap_read_valid_r1 = snap_read_r1 && deep_sched_read_valid_r1;
+  assign sched_snap_read_qty_r1 = deep_sched_read_qty_r1;
+  assign sched_snap_read_count_r1 = deep_sched_read_count_r1;
+
+  always_comb begin
+    sched_deep_find_valid_f0  = refill_find_valid || slide_find_valid || sched_snap_find_ready;
+    sched_deep_find_tag_f0    = {1'b0, refill_find_tag};
+    sched_deep_find_side_f0   = refill_find_side;
+    sched_deep_find_key_f0    = refill_find_key;
+    sched_deep_find_anchor_f0 = refill_find_anchor;
+    sched_deep_find_first_f0  = 1'b0;
+    if (slide_find_valid) begin
+      sched_deep_find_tag_f0    = {1'b1, {CtxW{1'b0}}};
+      sched_deep_find_side_f0   = slide_find_side;
+      sched_deep_find_key_f0    = slide_find_key;
+      sched_deep_find_anchor_f0 = slide_find_anchor;
+      sched_deep_find_first_f0  = slide_find_first;
+    end else if (!refill_find_valid) begin
+      sched_deep_find_tag_f0    = {1'b1, {(CtxW - 1) {1'b0}}, 1'b1};
+      sched_deep_find_side_f0   = snap_sched_find_side;
+      sched_deep_find_key_f0    = snap_sched_find_key;
+      sched_deep_find_anchor_f0 = anchor_key_q[snap_sched_find_side];
+    end
+
+    sched_deep_read_valid   = refill_read_valid || slide_read_valid || snap_sched_read_valid;
+    sched_deep_read_side    = slide_read_valid ? slide_read_side : refill_read_side;
+    sched_deep_read_key     = slide_read_valid ? slide_read_key : refill_read_key;
+    sched_deep_read_forward = slide_read_valid || refill_read_forward;
+    if (!slide_read_valid && !refill_read_valid) begin
+      sched_deep_read_side    = snap_sched_read_side;
+      sched_deep_read_key     = snap_sched_read_key;
+      sched_deep_read_forward = 1'b1;
     end
   end
 
@@ -562,28 +1214,26 @@ module sdw_sched
   // Anchors
   // ---------------------------------------------------------------------------
   logic anchor_set_s4;
-  // The anchor is a multiple of 64, so the low key bits are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
   key_t anchor_first_s4;
-  /* verilator lint_on UNUSEDSIGNAL */
-  key_t anchor_new_s4;
 
   assign anchor_set_s4   = valid_s4 && commit_s4 && !clear_s4 && !anchor_valid_q[side_bs_s4] &&
                            ((change0_s4.valid && result_s4.change0.created) ||
                             (change1_s4.valid && result_s4.change1.created));
   assign anchor_first_s4 = (change0_s4.valid && result_s4.change0.created) ? change0_s4.key :
                                                                              change1_s4.key;
-  assign anchor_new_s4 = {anchor_first_s4[KeyW-1:LeafBitW], LeafBitW'(0)} - AnchorBack;
-
-  logic [NumBookSides-1:0] anchor_valid_d;
-  key_t [NumBookSides-1:0] anchor_key_d;
 
   always_comb begin
     anchor_valid_d = anchor_valid_q;
     anchor_key_d   = anchor_key_q;
     if (anchor_set_s4) begin
       anchor_valid_d[side_bs_s4] = 1'b1;
-      anchor_key_d[side_bs_s4]   = anchor_new_s4;
+      anchor_key_d[side_bs_s4]   = anchor_for(anchor_first_s4);
+    end
+    if (switch_valid) begin
+      anchor_key_d[switch_side] = switch_key;
+    end
+    if (release_s5) begin
+      anchor_valid_d[release_side_s5] = 1'b0;
     end
     if (result_s4.valid) begin
       if (result_s4.kind == LadClear) begin
@@ -599,17 +1249,27 @@ module sdw_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       anchor_valid_q <= '0;
+      anchor_moved_q <= '0;
     end else begin
       anchor_valid_q <= anchor_valid_d;
+      for (int s = 0; s < NumBookSides; s++) begin
+        anchor_moved_q[s] <= (anchor_valid_d[s] != anchor_valid_q[s]) ||
+                             (anchor_key_d[s] != anchor_key_q[s]);
+      end
     end
   end
 
   // The anchor key means nothing while its valid bit is clear
   always_ff @(posedge clk) begin
-    anchor_key_q <= anchor_key_d;
+    for (int s = 0; s < NumBookSides; s++) begin
+      if ((anchor_set_s4 && (side_bs_s4 == book_side_t'(s))) ||
+          (switch_valid && (switch_side == book_side_t'(s)))) begin
+        anchor_key_q[s] <= anchor_key_d[s];
+      end
+    end
   end
 
-  // Both anchors of the selected book are taken in S+2, so the window check
+  // Both anchors of the selected book are taken in S+2, so the location test
   // in S+3 starts from flops
   always_ff @(posedge clk) begin
     if (ordtab_sched_sel_valid_s2) begin

@@ -23,6 +23,13 @@ module sdw_sched_refill
     input logic          sched_refill_clear_valid_s3,
     input book_t         sched_refill_clear_book_s3,
 
+    // Slides and the overflow store
+    input logic                          sched_refill_pause,
+    input logic       [NumBookSides-1:0] sched_refill_side_block,
+    input logic                          sched_refill_kill_valid,
+    input book_side_t                    sched_refill_kill_side,
+    input logic       [NumBookSides-1:0] sched_refill_ovf_levels,
+
     input ladder_status_t [NumBookSides-1:0] ladder_refill_status,
     input key_t           [NumBookSides-1:0] sched_refill_anchor_key,
 
@@ -55,8 +62,6 @@ module sdw_sched_refill
     output book_t      refill_sched_sel_book,
     output logic       refill_sched_op_valid,
     output ladder_op_t refill_sched_op,
-    output logic       refill_sched_release_valid,
-    output book_side_t refill_sched_release_side,
     output logic       refill_regs_search
 );
 
@@ -275,8 +280,11 @@ module sdw_sched_refill
     if (ctx_known[append_ctx_q][0]) begin
       append_num = ctx_known[append_ctx_q][1] ? 2'd2 : 2'd1;
     end
+    // Levels deeper than the window are not searched, so a side that has
+    // some in the overflow store is never reported exhausted
     append_exhausted = ctx_exhausted[append_ctx_q] && !ctx_cap_valid[append_ctx_q] &&
-                       (ctx_entries[append_ctx_q] == 3'(append_num));
+                       (ctx_entries[append_ctx_q] == 3'(append_num)) &&
+                       !sched_refill_ovf_levels[append_side];
 
     refill_sched_op_valid = append_pending_q && ctx_active[append_ctx_q];
     refill_sched_op = '0;
@@ -302,20 +310,6 @@ module sdw_sched_refill
     append_taken    = '0;
     if (append_accepted) begin
       append_taken = (ladder_count_t'(append_num) < append_room) ? append_num : append_room[1:0];
-    end
-  end
-
-  // An append of nothing that ends the search empties the side
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      refill_sched_release_valid <= 1'b0;
-      refill_sched_release_side  <= '0;
-    end else begin
-      refill_sched_release_valid <= refill_sched_op_valid && (append_num == 2'd0) &&
-                                    append_exhausted && (append_status.count == '0) &&
-                                    !append_status.horizon_inf &&
-                                    (append_status.horizon == append_search);
-      refill_sched_release_side <= append_side;
     end
   end
 
@@ -396,7 +390,7 @@ module sdw_sched_refill
                         (ctx_formed[tail_ctx[s]] && !ctx_exhausted[tail_ctx[s]] &&
                          !ctx_cap_valid[tail_ctx[s]] &&
                          key_gt(ctx_end_key[tail_ctx[s]], ctx_search[tail_ctx[s]])));
-      side_need[s]   = !ladder_refill_status[s].horizon_inf &&
+      side_need[s]   = !ladder_refill_status[s].horizon_inf && !sched_refill_side_block[s] &&
                        ((side_active[s] == '0) || side_chain[s]);
       side_busy[s] = !side_need[s];
     end
@@ -422,7 +416,7 @@ module sdw_sched_refill
     end
   end
 
-  assign issue = !sched_refill_phase_odd && issue_found && free_found;
+  assign issue = !sched_refill_phase_odd && issue_found && free_found && !sched_refill_pause;
   assign issue_pred_valid = side_active[issue_side] != '0;
   assign issue_pred = tail_ctx[issue_side];
   assign issue_search     = issue_pred_valid ? chain_key[issue_side] :
@@ -462,7 +456,8 @@ module sdw_sched_refill
     end
   end
 
-  assign evict = !sched_refill_phase_odd && !free_found && evict_found && issue_wanted;
+  assign evict = !sched_refill_phase_odd && !free_found && evict_found && issue_wanted &&
+                 !sched_refill_pause;
 
   // ---------------------------------------------------------------------------
   // Context controls
@@ -478,7 +473,8 @@ module sdw_sched_refill
                             (deep_refill_read_side_r1 == ctx_side[i]);
       ctx_kill[i]         = head_dead[i] || (evict && (evict_ctx == CtxW'(i))) ||
                             (sched_refill_clear_valid_s3 &&
-                             (ctx_side[i][BookSideW-1:1] == sched_refill_clear_book_s3));
+                             (ctx_side[i][BookSideW-1:1] == sched_refill_clear_book_s3)) ||
+                            (sched_refill_kill_valid && (ctx_side[i] == sched_refill_kill_side));
       ctx_append[i] = refill_sched_op_valid && (append_ctx_q == CtxW'(i));
     end
   end

@@ -10,3 +10,4 @@ rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_ovf_sva.sv
 rtl/sva/sdw_egress_sva.sv
 rtl/sva/sdw_regs_sva.sv
+rtl/sva/sdw_slide_sva.sv

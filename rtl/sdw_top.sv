@@ -65,6 +65,50 @@ module sdw_top
   logic                  sched_egress_valid_s6;
   event_done_t           sched_egress_done_s6;
   logic                  sched_regs_refill;
+  logic                  sched_ingress_stall;
+  logic                  sched_ingress_room;
+  // The register block and the snapshot walk take these once their ports
+  // exist, and ingress takes the per-book block
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  sched_regs_slide;
+  book_side_t            sched_regs_slide_side;
+  logic [NumBookSides-1:0] sched_snap_side_busy;
+  logic [NumBooks-1:0]   sched_ingress_block;
+
+  // Snapshot walk clients of the scheduler
+  logic                  snap_sched_find_valid;
+  book_side_t            snap_sched_find_side;
+  key_t                  snap_sched_find_key;
+  logic                  sched_snap_find_ready;
+  logic                  sched_snap_find_valid_f3;
+  logic [2:0]            sched_snap_find_num_f3;
+  logic                  sched_snap_find_exhausted_f3;
+  key_t [3:0]            sched_snap_find_keys_f3;
+  logic                  snap_sched_read_valid;
+  book_side_t            snap_sched_read_side;
+  key_t                  snap_sched_read_key;
+  logic                  sched_snap_read_ready;
+  logic                  sched_snap_read_valid_r1;
+  qty_t                  sched_snap_read_qty_r1;
+  count_t                sched_snap_read_count_r1;
+  logic                  snap_sched_ovf_valid;
+  book_side_t            snap_sched_ovf_side;
+  key_t                  snap_sched_ovf_key;
+  logic                  sched_snap_ovf_ready;
+  logic                  sched_snap_ovf_valid;
+  ovf_result_t           sched_snap_ovf_result;
+  logic [NumBookSides-1:0] sched_snap_anchor_valid;
+  key_t [NumBookSides-1:0] sched_snap_anchor_key;
+  logic [NumBooks-1:0]   sched_snap_book_busy;
+  logic [NumBooks-1:0]   snap_sched_block;
+  logic [OvfIdxW:0]      ovf_regs_high_water;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Overflow store
+  logic                  sched_ovf_op_valid;
+  ovf_op_t               sched_ovf_op;
+  ovf_result_t           ovf_sched_result;
+  logic [OvfIdxW:0]      ovf_regs_occupancy;
 
   record_report_t        egress_regs_report;
 
@@ -88,13 +132,18 @@ module sdw_top
   qty_t          deep_sched_b_qty_s6;
   count_t        deep_sched_b_count_s6;
   logic          deep_sched_b_wrap_s6;
+  leaf_bits_t [NumBookSides-1:0] deep_sched_summary;
+  logic          sched_deep_clear_valid;
+  book_side_t    sched_deep_clear_side;
+  leaf_bits_t    sched_deep_clear_mask;
+  logic          sched_deep_find_first_f0;
   logic          sched_deep_find_valid_f0;
-  logic [2:0]    sched_deep_find_tag_f0;
+  logic [3:0]    sched_deep_find_tag_f0;
   book_side_t    sched_deep_find_side_f0;
   key_t          sched_deep_find_key_f0;
   key_t          sched_deep_find_anchor_f0;
   logic          deep_sched_find_valid_f3;
-  logic [2:0]    deep_sched_find_tag_f3;
+  logic [3:0]    deep_sched_find_tag_f3;
   logic [2:0]    deep_sched_find_num_f3;
   logic          deep_sched_find_exhausted_f3;
   key_t [3:0]    deep_sched_find_keys_f3;
@@ -120,7 +169,7 @@ module sdw_top
     .s_axis_tdata             (s_axis_tdata),
     .ordtab_ingress_init_done   (ordtab_ingress_init_done),
     .ordtab_ingress_clear_block (ordtab_ingress_clear_block),
-    .egress_ingress_room      (egress_ingress_room),
+    .egress_ingress_room      (sched_ingress_room),
     .ingress_egress_start     (ingress_egress_start),
     .ingress_ordtab_valid_s0  (ingress_ordtab_valid_s0),
     .ingress_ordtab_event_s0  (ingress_ordtab_event_s0),
@@ -131,6 +180,21 @@ module sdw_top
     .ingress_regs_accept      (ingress_regs_accept),
     .ingress_regs_clear_wait  (ingress_regs_clear_wait)
   );
+
+  // A slide that moves levels stops every event start until it ends
+  assign sched_ingress_room = egress_ingress_room && !sched_ingress_stall;
+
+  // The snapshot walk does not drive its scheduler clients yet
+  assign snap_sched_find_valid = 1'b0;
+  assign snap_sched_find_side  = '0;
+  assign snap_sched_find_key   = '0;
+  assign snap_sched_read_valid = 1'b0;
+  assign snap_sched_read_side  = '0;
+  assign snap_sched_read_key   = '0;
+  assign snap_sched_ovf_valid  = 1'b0;
+  assign snap_sched_ovf_side   = '0;
+  assign snap_sched_ovf_key    = '0;
+  assign snap_sched_block      = '0;
 
   // ---------------------------------------------------------------------------
   // Order table
@@ -158,6 +222,8 @@ module sdw_top
   sdw_sched u_sched (
     .clk                          (clk),
     .rst_n                        (rst_n),
+    .ingress_sched_start_s0       (ingress_ordtab_valid_s0),
+    .ingress_sched_book_s0        (ingress_ordtab_event_s0.book),
     .ordtab_sched_sel_valid_s2    (ordtab_sched_sel_valid_s2),
     .ordtab_sched_sel_book_s2     (ordtab_sched_sel_book_s2),
     .ordtab_sched_valid_s3        (ordtab_sched_valid_s3),
@@ -188,11 +254,16 @@ module sdw_top
     .deep_sched_b_qty_s6          (deep_sched_b_qty_s6),
     .deep_sched_b_count_s6        (deep_sched_b_count_s6),
     .deep_sched_b_wrap_s6         (deep_sched_b_wrap_s6),
+    .deep_sched_summary           (deep_sched_summary),
+    .sched_deep_clear_valid       (sched_deep_clear_valid),
+    .sched_deep_clear_side        (sched_deep_clear_side),
+    .sched_deep_clear_mask        (sched_deep_clear_mask),
     .sched_deep_find_valid_f0     (sched_deep_find_valid_f0),
     .sched_deep_find_tag_f0       (sched_deep_find_tag_f0),
     .sched_deep_find_side_f0      (sched_deep_find_side_f0),
     .sched_deep_find_key_f0       (sched_deep_find_key_f0),
     .sched_deep_find_anchor_f0    (sched_deep_find_anchor_f0),
+    .sched_deep_find_first_f0     (sched_deep_find_first_f0),
     .deep_sched_find_valid_f3     (deep_sched_find_valid_f3),
     .deep_sched_find_tag_f3       (deep_sched_find_tag_f3),
     .deep_sched_find_num_f3       (deep_sched_find_num_f3),
@@ -208,13 +279,59 @@ module sdw_top
     .deep_sched_read_key_r1       (deep_sched_read_key_r1),
     .deep_sched_read_qty_r1       (deep_sched_read_qty_r1),
     .deep_sched_read_count_r1     (deep_sched_read_count_r1),
+    .sched_ovf_op_valid           (sched_ovf_op_valid),
+    .sched_ovf_op                 (sched_ovf_op),
+    .ovf_sched_result             (ovf_sched_result),
+    .ovf_sched_occupancy          (ovf_regs_occupancy),
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
     .sched_ingress_stale          (sched_ingress_stale),
-    .sched_regs_refill            (sched_regs_refill)
+    .sched_ingress_stall          (sched_ingress_stall),
+    .sched_regs_refill            (sched_regs_refill),
+    .sched_regs_slide             (sched_regs_slide),
+    .sched_regs_slide_side        (sched_regs_slide_side),
+    .sched_snap_side_busy         (sched_snap_side_busy),
+    .sched_ingress_block          (sched_ingress_block),
+    .snap_sched_find_valid        (snap_sched_find_valid),
+    .snap_sched_find_side         (snap_sched_find_side),
+    .snap_sched_find_key          (snap_sched_find_key),
+    .sched_snap_find_ready        (sched_snap_find_ready),
+    .sched_snap_find_valid_f3     (sched_snap_find_valid_f3),
+    .sched_snap_find_num_f3       (sched_snap_find_num_f3),
+    .sched_snap_find_exhausted_f3 (sched_snap_find_exhausted_f3),
+    .sched_snap_find_keys_f3      (sched_snap_find_keys_f3),
+    .snap_sched_read_valid        (snap_sched_read_valid),
+    .snap_sched_read_side         (snap_sched_read_side),
+    .snap_sched_read_key          (snap_sched_read_key),
+    .sched_snap_read_ready        (sched_snap_read_ready),
+    .sched_snap_read_valid_r1     (sched_snap_read_valid_r1),
+    .sched_snap_read_qty_r1       (sched_snap_read_qty_r1),
+    .sched_snap_read_count_r1     (sched_snap_read_count_r1),
+    .snap_sched_ovf_valid         (snap_sched_ovf_valid),
+    .snap_sched_ovf_side          (snap_sched_ovf_side),
+    .snap_sched_ovf_key           (snap_sched_ovf_key),
+    .sched_snap_ovf_ready         (sched_snap_ovf_ready),
+    .sched_snap_ovf_valid         (sched_snap_ovf_valid),
+    .sched_snap_ovf_result        (sched_snap_ovf_result),
+    .sched_snap_anchor_valid      (sched_snap_anchor_valid),
+    .sched_snap_anchor_key        (sched_snap_anchor_key),
+    .sched_snap_book_busy         (sched_snap_book_busy),
+    .snap_sched_block             (snap_sched_block)
   );
 
-  sdw_deep u_deep (
+  sdw_ovf u_ovf (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .sched_ovf_op_valid  (sched_ovf_op_valid),
+    .sched_ovf_op        (sched_ovf_op),
+    .ovf_sched_result    (ovf_sched_result),
+    .ovf_regs_occupancy  (ovf_regs_occupancy),
+    .ovf_regs_high_water (ovf_regs_high_water)
+  );
+
+  sdw_deep #(
+    .TagW(4)
+  ) u_deep (
     .clk                          (clk),
     .rst_n                        (rst_n),
     .sched_deep_a_valid_s4        (sched_deep_a_valid_s4),
@@ -236,11 +353,16 @@ module sdw_top
     .deep_sched_b_qty_s6          (deep_sched_b_qty_s6),
     .deep_sched_b_count_s6        (deep_sched_b_count_s6),
     .deep_sched_b_wrap_s6         (deep_sched_b_wrap_s6),
+    .deep_sched_summary           (deep_sched_summary),
+    .sched_deep_clear_valid       (sched_deep_clear_valid),
+    .sched_deep_clear_side        (sched_deep_clear_side),
+    .sched_deep_clear_mask        (sched_deep_clear_mask),
     .sched_deep_find_valid_f0     (sched_deep_find_valid_f0),
     .sched_deep_find_tag_f0       (sched_deep_find_tag_f0),
     .sched_deep_find_side_f0      (sched_deep_find_side_f0),
     .sched_deep_find_key_f0       (sched_deep_find_key_f0),
     .sched_deep_find_anchor_f0    (sched_deep_find_anchor_f0),
+    .sched_deep_find_first_f0     (sched_deep_find_first_f0),
     .deep_sched_find_valid_f3     (deep_sched_find_valid_f3),
     .deep_sched_find_tag_f3       (deep_sched_find_tag_f3),
     .deep_sched_find_num_f3       (deep_sched_find_num_f3),

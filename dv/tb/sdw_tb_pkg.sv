@@ -24,6 +24,7 @@ package sdw_tb_pkg;
   import "DPI-C" function void sdw_model_err_clear(input int unsigned mask);
   import "DPI-C" function void sdw_model_counter_clear();
   import "DPI-C" function int sdw_model_audit();
+  import "DPI-C" function void sdw_model_set_sliding(input int on);
   import "DPI-C" function void sdw_model_hash(
     input  int              book,
     input  longint unsigned order_id,
@@ -66,8 +67,9 @@ package sdw_tb_pkg;
   localparam logic [ApbDataW-1:0] IdValue         = 32'h5344_5742;
   localparam logic [ApbDataW-1:0] VersionValue    = 32'h0001_0000;
 
-  // Error rows that exist today; overflow store and snapshot are not built
-  localparam logic [NumErrors-1:0] BuiltErrors    = 12'b0110_1111_1110;
+  // Error rows that exist today; the snapshot is not built and ERR_WINDOW is
+  // never raised once the overflow store is connected
+  localparam logic [NumErrors-1:0] BuiltErrors    = 12'b0011_1111_1110;
 
   // ---------------------------------------------------------------------------
   // Field views

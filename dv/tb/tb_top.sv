@@ -845,6 +845,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "uc1_mixed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("events=%d", events)) events = -1;
+    sdw_model_set_sliding(1);
     random_state ^= 64'(seed) * 64'hD1B5_4A32_D192_ED03;
     scoreboard  = new(seed);
     directed    = new();
@@ -876,6 +877,8 @@ module tb_top;
           $display("INFO errors: row %0d raised %0d times", n, built_error_hits[n]);
           if (BuiltErrors[n] && built_error_hits[n] == 0)
             fail($sformatf("error row %0d never raised", n));
+          if (n == ErrWindow && built_error_hits[n] != 0)
+            fail("ERR_WINDOW raised with anchor sliding on");
         end
         check_register_rules();
       end

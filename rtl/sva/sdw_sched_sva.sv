@@ -19,8 +19,23 @@ module sdw_sched_sva
     input ladder_op_t                   sched_ladder_op_s3,
     input logic                         refill_sel_valid,
     input logic                         refill_op_valid,
+    input logic                         valid_s5,
+    input logic                         late_s5,
     input logic                         valid_s6,
+    input logic                         park_valid,
     input logic                         sched_egress_valid_s6,
+    input logic                         ingress_sched_start_s0,
+    input logic                         sched_ingress_stall,
+    input logic       [            1:0] held_write,
+    input logic       [            1:0] held_in_ladder,
+    input logic       [            1:0] held_needed,
+    input logic       [            1:0] held_found,
+    input logic                         park_push,
+    input logic       [            3:0] park_fill,
+    input logic                         slide_ovf_valid,
+    input logic                         slide_ovf_ready,
+    input logic                         slide_read_valid,
+    input logic                         deep_sched_read_grant,
     input logic                         sched_deep_find_valid_f0,
     input logic       [NumContexts-1:0] refill_active,
     input logic       [NumContexts-1:0] refill_head,
@@ -100,15 +115,42 @@ module sdw_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_egress_valid_s6 |-> (outstanding_q != '0));
 
+  // Records parked behind a slide add to the two in the pipeline
   outstanding_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 3'd7);
 
-  done_in_time :
+  record_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) ordtab_sched_valid_s3 |-> ##2 valid_s5);
+
+  late_record_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) (valid_s5 && late_s5) |=> valid_s6);
+
+  late_record_next :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> park_valid);
+
+  // ---------------------------------------------------------------------------
+  // Slides
+  // ---------------------------------------------------------------------------
+  no_start_while_stalled :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ordtab_sched_valid_s3 |-> ##3 (sched_egress_valid_s6 || valid_s6));
+    ingress_sched_start_s0 |-> !sched_ingress_stall);
 
-  late_done_next :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |=> sched_egress_valid_s6);
+  held_write_in_ladder :
+  assert property (@(posedge clk) disable iff (!rst_n) &(~held_write | held_in_ladder));
+
+  held_buffer_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) &(~held_needed | held_found));
+
+  park_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> (park_fill < 4'd8));
+
+  // The move engine runs only once events of every book have drained, so its
+  // overflow ops and reads never wait
+  slide_ovf_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) slide_ovf_valid |-> slide_ovf_ready);
+
+  slide_read_granted :
+  assert property (@(posedge clk) disable iff (!rst_n) slide_read_valid |-> deep_sched_read_grant);
 
 endmodule
 
@@ -124,8 +166,23 @@ bind sdw_sched sdw_sched_sva #(
     .sched_ladder_op_s3       (sched_ladder_op_s3),
     .refill_sel_valid         (refill_sel_valid),
     .refill_op_valid          (refill_op_valid),
+    .valid_s5                 (valid_s5),
+    .late_s5                  (late_s5),
     .valid_s6                 (valid_s6),
+    .park_valid               (park_valid),
     .sched_egress_valid_s6    (sched_egress_valid_s6),
+    .ingress_sched_start_s0   (ingress_sched_start_s0),
+    .sched_ingress_stall      (sched_ingress_stall),
+    .held_write               ({valid_s4 && held1_s4, valid_s4 && held0_s4}),
+    .held_in_ladder           ({result_s4.change1.in_ladder, result_s4.change0.in_ladder}),
+    .held_needed              (u_held.new_needed),
+    .held_found               (u_held.new_found),
+    .park_push                (u_park.push),
+    .park_fill                (u_park.fill_q),
+    .slide_ovf_valid          (slide_ovf_valid),
+    .slide_ovf_ready          (slide_ovf_ready),
+    .slide_read_valid         (slide_read_valid),
+    .deep_sched_read_grant    (deep_sched_read_grant),
     .sched_deep_find_valid_f0 (sched_deep_find_valid_f0),
     .refill_active            (u_refill.ctx_active),
     .refill_head              (u_refill.head_flags),

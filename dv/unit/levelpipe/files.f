@@ -2,8 +2,13 @@ rtl/sdw_pkg.sv
 rtl/sdw_ram_1r1w.sv
 rtl/sdw_deep_find.sv
 rtl/sdw_deep.sv
+rtl/sdw_ovf.sv
+rtl/sdw_sched_pkg.sv
 rtl/sdw_sched_refill_ctx.sv
 rtl/sdw_sched_refill.sv
+rtl/sdw_sched_held.sv
+rtl/sdw_sched_park.sv
+rtl/sdw_sched_slide.sv
 rtl/sdw_sched.sv
 rtl/sdw_ladder_pass.sv
 rtl/sdw_ladder.sv

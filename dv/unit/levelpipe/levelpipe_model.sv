@@ -61,13 +61,6 @@ package levelpipe_model_pkg;
       return result;
     endfunction
 
-    function bit in_window(int bs, level_change_t change);
-      longint offset;
-      if (!change.valid || !has_anchor[bs]) return 1;
-      offset = key_value(change.key) - anchor[bs];
-      return (offset >= 0) && (offset < WindowKeys);
-    endfunction
-
     // One event in acceptance order; returns the expected done bundle
     function event_done_t apply(level_event_t event_in);
       event_done_t  done;
@@ -94,11 +87,6 @@ package levelpipe_model_pkg;
         done.ev.drop  = 1'b1;
         done.ev.stale = 1'b1;
         done.ev.error = ErrNone;
-      end else if (!in_window(bs, change[0]) || !in_window(bs, change[1])) begin
-        done.ev.drop  = 1'b1;
-        done.ev.stale = 1'b1;
-        done.ev.error = ErrWindow;
-        stale[book]   = 1;
       end else begin
         for (int c = 0; c < 2; c++) begin
           if (change[c].valid) begin

@@ -11,7 +11,7 @@ mkdir -p "$build"
 verilator --binary --timing --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_levelpipe --Mdir "$build/obj" -o tb_levelpipe \
-  -j "$(nproc)" -CFLAGS -O1 \
+  -j "${JOBS:-$(nproc)}" -CFLAGS -O1 \
   -f dv/unit/levelpipe/files.f >"$build/build.log" 2>&1 || {
   tail -n 40 "$build/build.log"
   echo "levelpipe: 0 passed, 1 failed"
@@ -25,7 +25,7 @@ for seed in 1 2 3; do
   log="$build/run_seed$seed.log"
   timeout 600 "$build/obj/tb_levelpipe" +verilator+rand+reset+2 +verilator+seed+$seed \
     +seed=$seed "$@" >"$log" 2>&1 || true
-  grep -E '^(drain|modify_stream|events|refill|store):' "$log" | sed "s/^/seed $seed /" || true
+  grep -E '^(drain|modify_stream|events|refill|store|slide):' "$log" | sed "s/^/seed $seed /" || true
   line=$(grep -E '^levelpipe: [0-9]+ passed, [0-9]+ failed$' "$log" || true)
   if [[ -z "$line" ]]; then
     tail -n 20 "$log"

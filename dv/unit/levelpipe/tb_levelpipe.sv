@@ -32,6 +32,21 @@ module tb_levelpipe;
   event_done_t                       sched_egress_done_s6;
   stale_req_t                        sched_ingress_stale;
   logic                              sched_regs_refill;
+  logic                              ingress_sched_start_s0;
+  logic                              sched_ingress_stall;
+  logic                              sched_regs_slide;
+  book_side_t                        sched_regs_slide_side;
+  logic [NumBookSides-1:0]           sched_snap_side_busy;
+  leaf_bits_t [NumBookSides-1:0]     summary;
+  logic                              sum_clear_valid;
+  book_side_t                        sum_clear_side;
+  leaf_bits_t                        sum_clear_mask;
+  logic                              find_first;
+  logic                              ovf_op_valid;
+  ovf_op_t                           ovf_op;
+  ovf_result_t                       ovf_result;
+  logic [OvfIdxW:0]                  ovf_occupancy;
+  logic [OvfIdxW:0]                  ovf_high_water;
 
   logic                              a_valid;
   logic                              a_clear;
@@ -53,12 +68,12 @@ module tb_levelpipe;
   count_t                            b_count_r;
   logic                              b_wrap_r;
   logic                              find_valid;
-  logic [2:0]                        find_tag;
+  logic [3:0]                        find_tag;
   book_side_t                        find_side;
   key_t                              find_key;
   key_t                              find_anchor;
   logic                              found_valid;
-  logic [2:0]                        found_tag;
+  logic [3:0]                        found_tag;
   logic [2:0]                        found_num;
   logic                              found_exhausted;
   key_t [3:0]                        found_keys;
@@ -76,6 +91,8 @@ module tb_levelpipe;
   sdw_sched u_sched (
     .clk                          (clk),
     .rst_n                        (rst_n),
+    .ingress_sched_start_s0       (ingress_sched_start_s0),
+    .ingress_sched_book_s0        (ordtab_sched_sel_book_s2),
     .ordtab_sched_sel_valid_s2    (ordtab_sched_sel_valid_s2),
     .ordtab_sched_sel_book_s2     (ordtab_sched_sel_book_s2),
     .ordtab_sched_valid_s3        (ordtab_sched_valid_s3),
@@ -106,11 +123,16 @@ module tb_levelpipe;
     .deep_sched_b_qty_s6          (b_qty_r),
     .deep_sched_b_count_s6        (b_count_r),
     .deep_sched_b_wrap_s6         (b_wrap_r),
+    .deep_sched_summary           (summary),
+    .sched_deep_clear_valid       (sum_clear_valid),
+    .sched_deep_clear_side        (sum_clear_side),
+    .sched_deep_clear_mask        (sum_clear_mask),
     .sched_deep_find_valid_f0     (find_valid),
     .sched_deep_find_tag_f0       (find_tag),
     .sched_deep_find_side_f0      (find_side),
     .sched_deep_find_key_f0       (find_key),
     .sched_deep_find_anchor_f0    (find_anchor),
+    .sched_deep_find_first_f0     (find_first),
     .deep_sched_find_valid_f3     (found_valid),
     .deep_sched_find_tag_f3       (found_tag),
     .deep_sched_find_num_f3       (found_num),
@@ -126,14 +148,58 @@ module tb_levelpipe;
     .deep_sched_read_key_r1       (read_key_r1),
     .deep_sched_read_qty_r1       (read_qty_r1),
     .deep_sched_read_count_r1     (read_count_r1),
+    .sched_ovf_op_valid           (ovf_op_valid),
+    .sched_ovf_op                 (ovf_op),
+    .ovf_sched_result             (ovf_result),
+    .ovf_sched_occupancy          (ovf_occupancy),
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
     .sched_ingress_stale          (sched_ingress_stale),
-    .sched_regs_refill            (sched_regs_refill)
+    .sched_ingress_stall          (sched_ingress_stall),
+    .sched_regs_refill            (sched_regs_refill),
+    .sched_regs_slide             (sched_regs_slide),
+    .sched_regs_slide_side        (sched_regs_slide_side),
+    .sched_snap_side_busy         (sched_snap_side_busy),
+    .sched_ingress_block          (),
+    .snap_sched_find_valid        (1'b0),
+    .snap_sched_find_side         ('0),
+    .snap_sched_find_key          ('0),
+    .sched_snap_find_ready        (),
+    .sched_snap_find_valid_f3     (),
+    .sched_snap_find_num_f3       (),
+    .sched_snap_find_exhausted_f3 (),
+    .sched_snap_find_keys_f3      (),
+    .snap_sched_read_valid        (1'b0),
+    .snap_sched_read_side         ('0),
+    .snap_sched_read_key          ('0),
+    .sched_snap_read_ready        (),
+    .sched_snap_read_valid_r1     (),
+    .sched_snap_read_qty_r1       (),
+    .sched_snap_read_count_r1     (),
+    .snap_sched_ovf_valid         (1'b0),
+    .snap_sched_ovf_side          ('0),
+    .snap_sched_ovf_key           ('0),
+    .sched_snap_ovf_ready         (),
+    .sched_snap_ovf_valid         (),
+    .sched_snap_ovf_result        (),
+    .sched_snap_anchor_valid      (),
+    .sched_snap_anchor_key        (),
+    .sched_snap_book_busy         (),
+    .snap_sched_block             ('0)
+  );
+
+  sdw_ovf u_ovf (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .sched_ovf_op_valid  (ovf_op_valid),
+    .sched_ovf_op        (ovf_op),
+    .ovf_sched_result    (ovf_result),
+    .ovf_regs_occupancy  (ovf_occupancy),
+    .ovf_regs_high_water (ovf_high_water)
   );
 
   sdw_deep #(
-    .TagW (3)
+    .TagW (4)
   ) u_deep (
     .clk                          (clk),
     .rst_n                        (rst_n),
@@ -156,11 +222,16 @@ module tb_levelpipe;
     .deep_sched_b_qty_s6          (b_qty_r),
     .deep_sched_b_count_s6        (b_count_r),
     .deep_sched_b_wrap_s6         (b_wrap_r),
+    .deep_sched_summary           (summary),
+    .sched_deep_clear_valid       (sum_clear_valid),
+    .sched_deep_clear_side        (sum_clear_side),
+    .sched_deep_clear_mask        (sum_clear_mask),
     .sched_deep_find_valid_f0     (find_valid),
     .sched_deep_find_tag_f0       (find_tag),
     .sched_deep_find_side_f0      (find_side),
     .sched_deep_find_key_f0       (find_key),
     .sched_deep_find_anchor_f0    (find_anchor),
+    .sched_deep_find_first_f0     (find_first),
     .deep_sched_find_valid_f3     (found_valid),
     .deep_sched_find_tag_f3       (found_tag),
     .deep_sched_find_num_f3       (found_num),
@@ -208,6 +279,8 @@ module tb_levelpipe;
   int       failed;
   int       errors_shown;
   int       events_sent;
+  int       records_late;
+  longint   latency_max;
 
   function automatic bit top_equal(side_top_t actual, side_top_t wanted);
     if (actual.valid != wanted.valid) return 0;
@@ -248,14 +321,38 @@ module tb_levelpipe;
       $display("ERROR cycle %0d: done bundle with no event outstanding", cycle);
       return;
     end
-    head    = expected.pop_front();
+    // Records of one book keep their order, while a book whose record waits
+    // behind a slide is passed by the others
+    begin
+      int index;
+      index = -1;
+      for (int i = 0; i < expected.size(); i++) begin
+        if (expected[i].done.ev.book == actual.ev.book) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
+        failed++;
+        $display("ERROR cycle %0d: done bundle of book %0d with no event outstanding", cycle,
+                 actual.ev.book);
+        return;
+      end
+      head = expected[index];
+      expected.delete(index);
+    end
     latency = cycle - head.pass_cycle;
     good    = (actual.ev == head.done.ev) && (actual.side == head.done.side) &&
               top_equal(actual.bid_top, head.done.bid_top) &&
               top_equal(actual.ask_top, head.done.ask_top) &&
               report_equal(actual.change0, head.done.change0, !head.done.ev.drop) &&
-              report_equal(actual.change1, head.done.change1, !head.done.ev.drop) &&
-              ((latency == 3) || ((latency == 4) && head.two_changes));
+              report_equal(actual.change1, head.done.change1, !head.done.ev.drop);
+    // A record that waits behind a slide of its book is counted, not failed
+    if (latency > (head.two_changes ? 4 : 3)) begin
+      records_late++;
+      if (latency > latency_max) latency_max = latency;
+    end
+    if (latency < 3) good = 0;
     if (good) begin
       passed++;
     end else begin
@@ -333,10 +430,12 @@ module tb_levelpipe;
     if (!rst_n) begin
       ordtab_sched_sel_valid_s2 <= 1'b0;
       ordtab_sched_valid_s3     <= 1'b0;
+      ingress_sched_start_s0    <= 1'b0;
       staged_valid               = 0;
     end else begin
       ordtab_sched_valid_s3     <= 1'b0;
       ordtab_sched_sel_valid_s2 <= 1'b0;
+      ingress_sched_start_s0    <= 1'b0;
       if (u_sched.phase_odd_q) begin
         if (staged_valid) begin
           expect_t entry;
@@ -344,8 +443,7 @@ module tb_levelpipe;
           ordtab_sched_event_s3 <= staged.event_in;
           entry.done        = staged.done;
           void'(pass_model.apply(staged.event_in));
-          if (!staged.event_in.ev.drop &&
-              (staged.done.ev.error == ErrWindow || staged.done.ev.error == ErrQtyOvf)) begin
+          if (!staged.event_in.ev.drop && staged.done.ev.error == ErrQtyOvf) begin
             stale_wanted.push_back('{book: staged.event_in.ev.book,
                                      epoch: staged.event_in.ev.epoch, cycle: cycle});
           end
@@ -356,9 +454,10 @@ module tb_levelpipe;
           events_sent++;
           staged_valid = 0;
         end
-      end else if (pending.size() != 0) begin
+      end else if (pending.size() != 0 && !sched_ingress_stall) begin
         staged                     = pending.pop_front();
         staged_valid               = 1;
+        ingress_sched_start_s0    <= 1'b1;
         ordtab_sched_sel_valid_s2 <= 1'b1;
         ordtab_sched_sel_book_s2  <= staged.event_in.ev.book;
       end
@@ -369,6 +468,49 @@ module tb_levelpipe;
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
+  end
+
+  int slide_moves;
+  int ovf_updates;
+  int ovf_moves;
+  int ovf_peak;
+
+  // Slides of the move engine, from the fast path test to the anchor switch
+  int     engine_slides;
+  longint engine_start;
+  int     engine_levels;
+  int     engine_small_max;
+  int     engine_max;
+  bit     engine_running;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      engine_running = 0;
+    end else begin
+      if (u_sched.u_slide.slow_s6 && !engine_running) begin
+        engine_running = 1;
+        engine_start   = cycle;
+        engine_levels  = 0;
+      end
+      if (engine_running && ovf_op_valid && ovf_op.kind inside {OvfInsert, OvfTake}) begin
+        engine_levels++;
+      end
+      if (engine_running && !u_sched.u_slide.engine_busy) begin
+        engine_running = 0;
+        engine_slides++;
+        if (int'(cycle - engine_start) > engine_max) engine_max = int'(cycle - engine_start);
+        if (engine_levels <= 4 && int'(cycle - engine_start) > engine_small_max) begin
+          engine_small_max = int'(cycle - engine_start);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && int'(ovf_occupancy) > ovf_peak) ovf_peak = int'(ovf_occupancy);
+    if (rst_n && sched_regs_slide) slide_moves++;
+    if (rst_n && ovf_op_valid && ovf_op.kind == OvfUpdate) ovf_updates++;
+    if (rst_n && ovf_op_valid && ovf_op.kind inside {OvfInsert, OvfTake}) ovf_moves++;
   end
 
   task automatic wait_idle(int extra);
@@ -762,6 +904,27 @@ module tb_levelpipe;
     if (settle) wait_idle(40);
   endtask
 
+  // Levels spread over more than a window, a jump of the touch to better
+  // prices that spills the deep end, then a drain that restores it
+  task automatic test_slide_walk(int book, int side, int jump);
+    longint base;
+    longint key;
+    int     bs;
+    bs   = 2 * book + side;
+    base = longint'($urandom_range(2000000)) - 1000000;
+    for (int i = 0; i < 60; i++) gen_add(book, side, base + longint'(i * 100), 10 + i);
+    wait_idle(20);
+    gen_add(book, side, base - longint'(jump), 7);
+    gen_add(book, side, base - longint'(jump) + 3, 8);
+    wait_idle(60);
+    for (int i = 0; i < 70; i++) begin
+      if (!best_key(bs, key)) break;
+      gen_delete(book, side, key, 0);
+      wait_for_room();
+    end
+    wait_idle(60);
+  endtask
+
   // Deep levels of one side hit hard while refills run
   task automatic test_deep_churn(int events);
     int     book;
@@ -915,6 +1078,8 @@ module tb_levelpipe;
     test_modify_stream(6, 0, 40, 500, 3);
     test_wrap();
     test_wrap_second();
+    test_slide_walk(10, 1, 1500);
+    test_slide_walk(11, 0, 5000);
     test_deep_churn(4000);
     test_horizon_churn(8, 0, 20000);
     test_horizon_churn(9, 1, 20000);
@@ -932,6 +1097,16 @@ module tb_levelpipe;
     end
     $display("events %0d, append mismatches %0d, stale requests %0d", events_sent,
              append_errors, stale_seen);
+    $display("slide: anchor moves %0d, overflow updates %0d, spills and restores %0d",
+             slide_moves, ovf_updates, ovf_moves);
+    $display("slide: overflow peak %0d, late records %0d, max latency %0d",
+             ovf_peak, records_late, latency_max);
+    $display("slide: engine slides %0d, longest %0d cycles, longest with 4 levels or fewer %0d",
+             engine_slides, engine_max, engine_small_max);
+    if (ovf_peak == OvfEntries) begin
+      failed++;
+      $display("ERROR: the overflow store filled, which the model does not follow");
+    end
     coverage_report();
     $display("levelpipe: %0d passed, %0d failed", passed, failed);
     $finish;

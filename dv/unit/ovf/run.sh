@@ -12,7 +12,7 @@ ops=${OVF_OPS:-100000}
 mkdir -p "$build"
 
 # Build
-if ! verilator --binary --timing --assert -j 0 \
+if ! verilator --binary --timing --assert -j "${JOBS:-0}" \
     --x-initial unique --x-assign unique \
     -Wno-fatal \
     --top-module sdw_ovf_tb \
