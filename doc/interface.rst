@@ -115,6 +115,17 @@ An event is started only when the output queue can take its whole record, so
 output backpressure reaches the input as ``s_axis_tready`` low. No event is
 lost or duplicated because of backpressure.
 
+While a book moves levels for an anchor slide (section 5.7), none of its
+events is started. Its beats wait in a hold buffer of 8 beats shared by all
+books, and events of other books keep starting. Once a beat of a book waits
+there, every later beat of that book waits behind it, so the events of each
+book start in the order of their beats. The oldest held beat of a book that
+may start again is started ahead of the input. The sequence check, stale
+flag, epoch and clear wait are applied to a held beat when it starts. A beat
+at the head of the input that can neither start nor enter the full hold
+buffer stops the input, and ``s_axis_tready`` falls by the rule above. While
+no beat is held and no book is held back, the rule above applies unchanged.
+
 Output Records
 ==============
 
@@ -539,7 +550,8 @@ first cycle after reset. Every book starts empty, valid, disarmed and at epoch
 0. The level store and leaf bitmap need no initialization.
 
 Reset is asynchronous on assertion and must be released synchronously to
-``clk`` by a synchronizer outside the block. A reset in the middle of traffic drops every event in flight and every
+``clk`` by a synchronizer outside the block. A reset in the middle of
+traffic drops every event in flight, every beat in the hold buffer and every
 record not yet sent.
 
 Shared Resources

@@ -5,6 +5,7 @@ rtl/sdw_pkg.sv
 rtl/sdw_ram_1rw.sv
 rtl/sdw_ram_1r1w.sv
 rtl/sdw_fifo.sv
+rtl/sdw_ingress_hold.sv
 rtl/sdw_ingress.sv
 rtl/sdw_ordtab_stash.sv
 rtl/sdw_ordtab_scrub.sv

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # =============================================================================
-# run.sh : build and run the ingress clear wait testbench
+# run.sh : build and run the ingress testbench
 # =============================================================================
 set -euo pipefail
 
