@@ -495,24 +495,23 @@ without error. Byte strobes apply to every write, including W1C and
 COUNTER_CLEAR. An address that is not word-aligned is unmapped. A read
 returns the value the register holds in the cycle of the access phase. Unused
 bits and write-only registers read 0. The register map is
-given in the table below. Registers marked *planned* read 0 and ignore writes
-until their feature is built.
+given in the table below.
 
 ========  ===============  ====  ==============================================
 Offset    Name             Type  Description
 ========  ===============  ====  ==============================================
 0x000     ID               RO    0x5344_5742
 0x004     VERSION          RO    0x0001_0000
-0x008     STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE (planned),
+0x008     STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE,
                                  [2] CLEAR_WAIT
 0x00C     STALE            RO    [15:0] stale flag per book
 0x010     ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 7
 0x014     IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
 0x018     IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
 0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every counter
-0x020     SNAP_CTRL        RW    [3:0] book, [8] start (planned)
-0x024     SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
-0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
+0x020     SNAP_CTRL        RW    [3:0] book, [8] start (reads 0)
+0x024     SNAP_STATUS      RO    [0] busy, [7:4] book of the last walk
+0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water
 0x02C     STASH_LEVEL      RO    [4:0] live entries, [20:16] high water
 0x030     SCRUB_STATUS     RO    [15:0] completed scrubber passes
 0x034     EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
@@ -526,8 +525,8 @@ Offset    Name             Type  Description
 0x058     CNT_CLEAR        RO    Clears
 0x05C     CNT_REFILL       RO    Refill searches issued
 0x060+4n  CNT_ERR[n]       RO    Error counter for bit *n*, *n* = 1 to 11
-0x090     CNT_SLIDE        RO    Anchor slides (planned)
-0x094     CNT_SNAPSHOT     RO    Completed snapshots (planned)
+0x090     CNT_SLIDE        RO    Anchor slides
+0x094     CNT_SNAPSHOT     RO    Completed snapshots
 ========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value
@@ -537,6 +536,17 @@ when the record of the event that raised the error is queued. ``irq`` is high wh
 0. When a W1C write and a new error of the same bit meet in one cycle, the bit
 stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter
 becomes 0.
+
+A write to SNAP_CTRL stores its book field. When the write also sets the
+start bit and no walk is busy, a walk of the book field as it stands after the
+write begins, and SNAP_STATUS.BOOK takes that book. SNAP_STATUS.BUSY and
+STATUS.SNAP_ACTIVE are the same bit. It is high from the cycle after the
+start write until SNAP_END is queued, and CNT_SNAPSHOT counts once when
+SNAP_END is queued. A start written while the bit is high sets ERR_SNAP_BUSY
+and increments CNT_ERR[11] at the end of the access phase, and the running
+walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every anchor move
+as section 5.8 defines it. OVF_LEVEL gives the levels held in the overflow
+store and their highest count since reset.
 
 Reset and Initialization
 ========================

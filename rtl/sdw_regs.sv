@@ -31,7 +31,15 @@ module sdw_regs
     input logic                          sched_regs_refill,
     input logic           [ StashIdxW:0] ordtab_regs_stash_count,
     input logic           [        15:0] ordtab_regs_scrub_passes,
-    input logic                          ingress_regs_clear_wait
+    input logic                          ingress_regs_clear_wait,
+    input logic                          sched_regs_slide,
+    input logic           [   OvfIdxW:0] ovf_regs_occupancy,
+    input logic           [   OvfIdxW:0] ovf_regs_high_water,
+
+    output logic  regs_egress_snap_start,
+    output book_t regs_egress_snap_book,
+    input  logic  egress_regs_snap_busy,
+    input  logic  egress_regs_snap_done
 );
 
   // ---------------------------------------------------------------------------
@@ -62,11 +70,18 @@ module sdw_regs
   localparam logic [ApbDataW-1:0] VersionValue     = 32'h0001_0000;
 
   localparam int unsigned IrqStaleBit      = 16;
+  localparam int unsigned StatusInitBit    = 0;
+  localparam int unsigned StatusSnapBit    = 1;
+  localparam int unsigned StatusWaitBit    = 2;
+  localparam int unsigned SnapStartBit     = 8;
+  localparam int unsigned SnapBookLsb      = 4;
   localparam int unsigned StashHighLsb     = 16;
+  localparam int unsigned OvfHighLsb       = 16;
+  localparam int unsigned OvfCountW        = OvfIdxW + 1;
   localparam int unsigned NumBooksLo       = NumBooks / 2;
   localparam int unsigned StashCountW      = StashIdxW + 1;
 
-  // Event counters, in address order from CNT_EVENTS
+  // Event counters, the first eight in address order from CNT_EVENTS
   localparam int unsigned CntEvents        = 0;
   localparam int unsigned CntRecords       = 1;
   localparam int unsigned CntAdd           = 2;
@@ -75,7 +90,10 @@ module sdw_regs
   localparam int unsigned CntExecute       = 5;
   localparam int unsigned CntClear         = 6;
   localparam int unsigned CntRefill        = 7;
-  localparam int unsigned NumEventCounters = 8;
+  localparam int unsigned CntSlide         = 8;
+  localparam int unsigned CntSnapshot      = 9;
+  localparam int unsigned NumEventCounters = 10;
+  localparam int unsigned NumBlockCounters = 8;
 
   localparam int unsigned FirstError       = 1;
   localparam int unsigned LastError        = NumErrors - 1;
@@ -140,10 +158,63 @@ module sdw_regs
   logic err_status_write;
   logic irq_enable_write;
   logic counter_clear;
+  logic snap_ctrl_write;
 
   assign err_status_write = apb_write_commit && (apb_addr_q == AddrErrStatus);
   assign irq_enable_write = apb_write_commit && (apb_addr_q == AddrIrqEnable);
   assign counter_clear = apb_write_commit && (apb_addr_q == AddrCounterClear) && apb_write_bits[0];
+  assign snap_ctrl_write = apb_write_commit && (apb_addr_q == AddrSnapCtrl);
+
+  // ---------------------------------------------------------------------------
+  // Snapshot request
+  // ---------------------------------------------------------------------------
+  // The walk raises its busy level a cycle or more after the start pulse, so
+  // the request stays pending until then and counts as busy.
+  book_t snap_book_q;
+  book_t snap_walk_book_q;
+  logic  snap_start_q;
+  logic  snap_pending_q;
+  logic  snap_busy;
+  logic  snap_start_write;
+  logic  snap_accept;
+  logic  snap_reject;
+  book_t snap_book_next;
+
+  assign snap_busy        = egress_regs_snap_busy || snap_pending_q;
+  assign snap_start_write = snap_ctrl_write && apb_write_bits[SnapStartBit];
+  assign snap_accept      = snap_start_write && !snap_busy;
+  assign snap_reject      = snap_start_write && snap_busy;
+  assign snap_book_next   = apb_byte_mask[0] ? apb_write_bits[BookW-1:0] : snap_book_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_book_q <= '0;
+    end else if (snap_ctrl_write) begin
+      snap_book_q <= snap_book_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_walk_book_q <= '0;
+    end else if (snap_accept) begin
+      snap_walk_book_q <= snap_book_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_start_q   <= 1'b0;
+      snap_pending_q <= 1'b0;
+    end else begin
+      snap_start_q <= snap_accept;
+      snap_pending_q <= snap_accept || (snap_pending_q && !egress_regs_snap_busy &&
+                                        !egress_regs_snap_done);
+    end
+  end
+
+  assign regs_egress_snap_start = snap_start_q;
+  assign regs_egress_snap_book  = snap_walk_book_q;
 
   // ---------------------------------------------------------------------------
   // Record report decode
@@ -159,21 +230,25 @@ module sdw_regs
   assign report_type    = egress_regs_report.event_type;
 
   always_comb begin
-    event_count_inc             = '0;
-    event_count_inc[CntEvents]  = ingress_regs_accept;
-    event_count_inc[CntRecords] = report_valid;
-    event_count_inc[CntAdd]     = report_applied && (report_type == EvAdd);
-    event_count_inc[CntModify]  = report_applied && (report_type == EvModify);
-    event_count_inc[CntDelete]  = report_applied && (report_type == EvDelete);
-    event_count_inc[CntExecute] = report_applied && (report_type == EvExecute);
-    event_count_inc[CntClear]   = report_valid && (report_type == EvClear);
-    event_count_inc[CntRefill]  = sched_regs_refill;
+    event_count_inc              = '0;
+    event_count_inc[CntEvents]   = ingress_regs_accept;
+    event_count_inc[CntRecords]  = report_valid;
+    event_count_inc[CntAdd]      = report_applied && (report_type == EvAdd);
+    event_count_inc[CntModify]   = report_applied && (report_type == EvModify);
+    event_count_inc[CntDelete]   = report_applied && (report_type == EvDelete);
+    event_count_inc[CntExecute]  = report_applied && (report_type == EvExecute);
+    event_count_inc[CntClear]    = report_valid && (report_type == EvClear);
+    event_count_inc[CntRefill]   = sched_regs_refill;
+    event_count_inc[CntSlide]    = sched_regs_slide;
+    event_count_inc[CntSnapshot] = egress_regs_snap_done;
   end
 
+  // A refused snapshot start raises its error here, not through a record
   always_comb begin
     for (int n = FirstError; n <= LastError; n++) begin
       error_raise[n] = report_valid && (egress_regs_report.error == error_e'(n));
     end
+    error_raise[ErrSnapBusy] = error_raise[ErrSnapBusy] || snap_reject;
   end
 
   // ---------------------------------------------------------------------------
@@ -272,33 +347,43 @@ module sdw_regs
     apb_read_data = '0;
 
     case (apb_addr_q)
-      AddrId:        apb_read_data = IdValue;
-      AddrVersion:   apb_read_data = VersionValue;
+      AddrId:          apb_read_data = IdValue;
+      AddrVersion:     apb_read_data = VersionValue;
       AddrStatus: begin
-        apb_read_data[0] = ordtab_ingress_init_done;
-        apb_read_data[2] = ingress_regs_clear_wait;
+        apb_read_data[StatusInitBit] = ordtab_ingress_init_done;
+        apb_read_data[StatusSnapBit] = snap_busy;
+        apb_read_data[StatusWaitBit] = ingress_regs_clear_wait;
       end
       AddrScrubStatus: apb_read_data[15:0] = ordtab_regs_scrub_passes;
-      AddrStale:     apb_read_data[NumBooks-1:0] = ingress_regs_stale;
-      AddrErrStatus: apb_read_data = err_status_word;
-      AddrIrqEnable: apb_read_data = irq_enable_word;
-      AddrIrqStatus: apb_read_data = irq_status_word;
+      AddrStale:       apb_read_data[NumBooks-1:0] = ingress_regs_stale;
+      AddrErrStatus:   apb_read_data = err_status_word;
+      AddrIrqEnable:   apb_read_data = irq_enable_word;
+      AddrIrqStatus:   apb_read_data = irq_status_word;
       AddrStashLevel: begin
         apb_read_data[StashCountW-1:0]           = ordtab_regs_stash_count;
         apb_read_data[StashHighLsb+:StashCountW] = stash_high_q;
       end
-      AddrEpochLo:   apb_read_data = ingress_epochs[NumBooksLo-1:0];
-      AddrEpochHi:   apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];
+      AddrEpochLo:     apb_read_data = ingress_epochs[NumBooksLo-1:0];
+      AddrEpochHi:     apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];
+      AddrSnapCtrl:    apb_read_data[BookW-1:0] = snap_book_q;
+      AddrSnapStatus: begin
+        apb_read_data[0]                  = snap_busy;
+        apb_read_data[SnapBookLsb+:BookW] = snap_walk_book_q;
+      end
+      AddrOvfLevel: begin
+        apb_read_data[OvfCountW-1:0]         = ovf_regs_occupancy;
+        apb_read_data[OvfHighLsb+:OvfCountW] = ovf_regs_high_water;
+      end
+      AddrCntSlide:    apb_read_data = event_count_q[CntSlide];
+      AddrCntSnapshot: apb_read_data = event_count_q[CntSnapshot];
 
-      // Write-only and planned registers read 0
-      AddrCounterClear, AddrSnapCtrl, AddrSnapStatus, AddrOvfLevel, AddrCntSlide,
-      AddrCntSnapshot:
-      apb_read_data = '0;
+      // Write-only
+      AddrCounterClear: apb_read_data = '0;
 
       default: apb_addr_hit = 1'b0;
     endcase
 
-    for (int i = 0; i < NumEventCounters; i++) begin
+    for (int i = 0; i < NumBlockCounters; i++) begin
       if (apb_addr_q == AddrCntEvents + ApbAddrW'(4 * i)) begin
         apb_addr_hit  = 1'b1;
         apb_read_data = event_count_q[i];

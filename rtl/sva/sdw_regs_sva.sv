@@ -5,7 +5,7 @@
 module sdw_regs_sva
   import sdw_pkg::*;
 #(
-    parameter int unsigned NumEventCounters = 8
+    parameter int unsigned NumEventCounters = 10
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,7 +30,14 @@ module sdw_regs_sva
     input logic [NumErrors-1:1] err_status_q,
     input logic [ ApbDataW-1:0] event_count_q   [NumEventCounters],
     input logic [ ApbDataW-1:0] error_count_q   [   NumErrors-1:1],
-    input logic [  StashIdxW:0] stash_high_q
+    input logic [  StashIdxW:0] stash_high_q,
+
+    input logic regs_egress_snap_start,
+    input logic egress_regs_snap_busy,
+    input logic egress_regs_snap_done,
+    input logic snap_start_write,
+    input logic snap_busy,
+    input logic snap_reject
 );
 
   // ---------------------------------------------------------------------------
@@ -164,6 +171,29 @@ module sdw_regs_sva
   a_stash_high_water :
   assert property (@(posedge clk) disable iff (!rst_n)
     history_valid |-> stash_high_q >= stash_count_prev && stash_high_q >= stash_high_prev);
+
+
+  // ---------------------------------------------------------------------------
+  // Snapshot request
+  // ---------------------------------------------------------------------------
+  a_snap_start_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_egress_snap_start |=> !regs_egress_snap_start);
+
+  a_snap_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    regs_egress_snap_start |-> !egress_regs_snap_busy);
+
+  a_snap_start_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snap_start_write && !snap_busy |=> regs_egress_snap_start);
+
+  a_snap_reject_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snap_start_write && snap_busy |=> err_status_q[ErrSnapBusy] && !regs_egress_snap_start);
+
+  a_snap_busy_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) regs_egress_snap_start |-> snap_busy);
 
 endmodule
 

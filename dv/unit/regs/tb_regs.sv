@@ -42,6 +42,7 @@ module tb_regs;
   localparam logic [31:0] ErrStatusMask   = 32'h0000_0FFE;
 
   localparam int          NumCounters     = 8;
+  localparam int          NumAllCounters  = NumCounters + 2;
   localparam int          ErrFirst        = 1;
   localparam int          ErrLast         = 11;
 
@@ -54,7 +55,9 @@ module tb_regs;
   localparam int          SlotExecute     = 5;
   localparam int          SlotClear       = 6;
   localparam int          SlotRefill      = 7;
-  localparam int          NumSlots        = NumCounters + ErrLast;
+  localparam int          SlotSlide       = NumCounters + ErrLast;
+  localparam int          SlotSnapshot    = SlotSlide + 1;
+  localparam int          NumSlots        = SlotSnapshot + 1;
   // verilog_format: on
 
   // ---------------------------------------------------------------------------
@@ -82,6 +85,13 @@ module tb_regs;
   logic           [ StashIdxW:0] stash_count;
   logic           [        15:0] scrub_passes;
   logic                          clear_wait;
+  logic                          slide;
+  logic           [   OvfIdxW:0] ovf_occupancy;
+  logic           [   OvfIdxW:0] ovf_high_water;
+  logic                          snap_start;
+  book_t                         snap_book;
+  logic                          snap_busy;
+  logic                          snap_done;
 
   sdw_regs dut (
       .clk                     (clk),
@@ -105,7 +115,14 @@ module tb_regs;
       .sched_regs_refill       (refill),
       .ordtab_regs_stash_count (stash_count),
       .ordtab_regs_scrub_passes(scrub_passes),
-      .ingress_regs_clear_wait (clear_wait)
+      .ingress_regs_clear_wait (clear_wait),
+      .sched_regs_slide        (slide),
+      .ovf_regs_occupancy      (ovf_occupancy),
+      .ovf_regs_high_water     (ovf_high_water),
+      .regs_egress_snap_start  (snap_start),
+      .regs_egress_snap_book   (snap_book),
+      .egress_regs_snap_busy   (snap_busy),
+      .egress_regs_snap_done   (snap_done)
   );
 
   initial begin
@@ -117,10 +134,17 @@ module tb_regs;
   // Reference model
   // ---------------------------------------------------------------------------
   // Updated on the same edges as the design, from the port activity alone.
-  logic [31:0] model_count[NumSlots];
+  logic [31:0] model_count        [NumSlots];
   logic [31:0] model_err_status;
   logic [31:0] model_irq_enable;
-  logic [4:0] model_stash_high;
+  logic [ 4:0] model_stash_high;
+  logic [ 3:0] model_snap_book;
+  logic [ 3:0] model_walk_book;
+  logic        reset_seen;
+  logic        model_snap_pending;
+  logic        model_snap_start;
+  int          snap_starts_seen;
+  int          snap_rejects;
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
@@ -129,32 +153,53 @@ module tb_regs;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (model_count[i]) model_count[i] <= '0;
-      model_err_status <= '0;
-      model_irq_enable <= '0;
-      model_stash_high <= '0;
+      model_err_status   <= '0;
+      model_irq_enable   <= '0;
+      model_stash_high   <= '0;
+      model_snap_book    <= '0;
+      model_walk_book    <= '0;
+      model_snap_pending <= 1'b0;
+      model_snap_start   <= 1'b0;
+      reset_seen         <= 1'b1;
     end else begin
       logic        commit;
       logic [31:0] bits;
       logic [31:0] next_err;
       logic        zero_all;
+      logic        snap_write;
+      logic        snap_refused;
 
-      commit   = psel && penable && pready && pwrite;
-      bits     = pwdata & strobe_mask(pstrb);
-      zero_all = commit && paddr == RegCounterClear && bits[0];
+      commit       = psel && penable && pready && pwrite;
+      bits         = pwdata & strobe_mask(pstrb);
+      zero_all     = commit && paddr == RegCounterClear && bits[0];
+
+      // A start is refused while a walk runs or a started walk has not yet
+      // raised its busy level
+      snap_write   = commit && paddr == RegSnapCtrl && bits[8];
+      snap_refused = snap_write && (snap_busy || model_snap_pending);
+      if (commit && paddr == RegSnapCtrl && pstrb[0]) model_snap_book <= bits[3:0];
+      if (snap_write && !snap_refused) model_walk_book <= pstrb[0] ? bits[3:0] : model_snap_book;
+      model_snap_start <= snap_write && !snap_refused;
+      model_snap_pending <= (snap_write && !snap_refused) ||
+          (model_snap_pending && !snap_busy && !snap_done);
 
       for (int i = 0; i < NumSlots; i++) begin
         logic inc;
         inc = 1'b0;
         case (i)
-          SlotEvents:  inc = accept;
+          SlotEvents: inc = accept;
           SlotRecords: inc = report.valid;
-          SlotAdd:     inc = report.valid && report.applied && report.event_type == EvAdd;
-          SlotModify:  inc = report.valid && report.applied && report.event_type == EvModify;
-          SlotDelete:  inc = report.valid && report.applied && report.event_type == EvDelete;
+          SlotAdd: inc = report.valid && report.applied && report.event_type == EvAdd;
+          SlotModify: inc = report.valid && report.applied && report.event_type == EvModify;
+          SlotDelete: inc = report.valid && report.applied && report.event_type == EvDelete;
           SlotExecute: inc = report.valid && report.applied && report.event_type == EvExecute;
-          SlotClear:   inc = report.valid && report.event_type == EvClear;
-          SlotRefill:  inc = refill;
-          default:     inc = report.valid && int'(report.error) == i - NumCounters + 1;
+          SlotClear: inc = report.valid && report.event_type == EvClear;
+          SlotRefill: inc = refill;
+          SlotSlide: inc = slide;
+          SlotSnapshot: inc = snap_done;
+          NumCounters + ErrSnapBusy - 1:
+          inc = snap_refused || (report.valid && report.error == ErrSnapBusy);
+          default: inc = report.valid && int'(report.error) == i - NumCounters + 1;
         endcase
         if (zero_all) model_count[i] <= '0;
         else if (inc) model_count[i] <= model_count[i] + 1;
@@ -163,6 +208,7 @@ module tb_regs;
       next_err = model_err_status;
       if (commit && paddr == RegErrStatus) next_err = next_err & ~bits;
       if (report.valid && report.error != ErrNone) next_err[report.error] = 1'b1;
+      if (snap_refused) next_err[ErrSnapBusy] = 1'b1;
       model_err_status <= next_err & ErrStatusMask;
 
       if (commit && paddr == RegIrqEnable) begin
@@ -172,6 +218,10 @@ module tb_regs;
       if (stash_count > model_stash_high) model_stash_high <= stash_count;
     end
   end
+
+  function automatic logic model_snap_busy();
+    return snap_busy || model_snap_pending;
+  endfunction
 
   function automatic logic [31:0] model_irq_status();
     logic [31:0] value;
@@ -187,15 +237,15 @@ module tb_regs;
     case (addr)
       RegId:           return {1'b0, IdValue};
       RegVersion:      return {1'b0, VersionValue};
-      RegStatus:       return {1'b0, 29'd0, clear_wait, 1'b0, init_done};
+      RegStatus:       return {1'b0, 29'd0, clear_wait, model_snap_busy(), init_done};
       RegStale:        return {1'b0, 16'd0, stale};
       RegErrStatus:    return {1'b0, model_err_status};
       RegIrqEnable:    return {1'b0, model_irq_enable};
       RegIrqStatus:    return {1'b0, model_irq_status()};
       RegCounterClear: return {1'b0, 32'd0};
-      RegSnapCtrl:     return {1'b0, 32'd0};
-      RegSnapStatus:   return {1'b0, 32'd0};
-      RegOvfLevel:     return {1'b0, 32'd0};
+      RegSnapCtrl:     return {1'b0, 28'd0, model_snap_book};
+      RegSnapStatus:   return {1'b0, 24'd0, model_walk_book, 3'd0, model_snap_busy()};
+      RegOvfLevel:     return {1'b0, 7'd0, ovf_high_water, 7'd0, ovf_occupancy};
       RegStashLevel:   return {1'b0, 11'd0, model_stash_high, 11'd0, stash_count};
       RegScrubStatus:  return {1'b0, 16'd0, scrub_passes};
       RegEpochLo: begin
@@ -206,8 +256,8 @@ module tb_regs;
         for (int b = 0; b < 8; b++) value[4*b+:4] = epochs[8+b];
         return {1'b0, value};
       end
-      RegCntSlide:     return {1'b0, 32'd0};
-      RegCntSnapshot:  return {1'b0, 32'd0};
+      RegCntSlide:     return {1'b0, model_count[SlotSlide]};
+      RegCntSnapshot:  return {1'b0, model_count[SlotSnapshot]};
       default:         ;
     endcase
     for (int i = 0; i < NumCounters; i++) begin
@@ -226,6 +276,57 @@ module tb_regs;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Snapshot walk
+  // ---------------------------------------------------------------------------
+  // Stands in for the walk: busy rises one to three cycles after a start and
+  // falls with done in its last cycle or just after it. While walk_auto is
+  // low the cases drive busy and done themselves.
+  logic walk_auto;
+  int   walk_length;
+
+  initial begin
+    logic done_late;
+    walk_auto   = 1'b1;
+    walk_length = 4;
+    done_late   = 1'b0;
+    forever begin
+      @(negedge clk);
+      if (done_late) begin
+        snap_done = 1'b0;
+        done_late = 1'b0;
+      end
+      if (walk_auto && rst_n && snap_start) begin
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+        snap_busy = 1'b1;
+        repeat (walk_length) @(negedge clk);
+        if ($urandom_range(1)) begin
+          snap_done = 1'b1;
+          @(negedge clk);
+          snap_busy = 1'b0;
+          snap_done = 1'b0;
+        end else begin
+          snap_busy = 1'b0;
+          snap_done = 1'b1;
+          done_late = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every start pulse and its book against the model
+  int pulse_errors;
+
+  always @(negedge clk) begin
+    if (rst_n && reset_seen && (snap_start !== model_snap_start ||
+                  (snap_start && snap_book !== model_walk_book))) begin
+      pulse_errors++;
+      $display("  snapshot start %0b book %0d, expected %0b book %0d at %0t", snap_start,
+               snap_book, model_snap_start, model_walk_book, $time);
+    end
+    if (rst_n && snap_start) snap_starts_seen++;
+  end
+
+  // ---------------------------------------------------------------------------
   // Case bookkeeping
   // ---------------------------------------------------------------------------
   int    cases_passed;
@@ -241,6 +342,8 @@ module tb_regs;
   endtask
 
   task automatic end_case();
+    check(pulse_errors == 0, $sformatf("%0d snapshot start pulses off the model", pulse_errors));
+    pulse_errors = 0;
     if (case_errors == 0 && case_checks > 0) begin
       cases_passed++;
       $display("PASS %-28s %0d checks", case_name, case_checks);
@@ -274,6 +377,7 @@ module tb_regs;
   task automatic clear_events();
     accept = 1'b0;
     refill = 1'b0;
+    slide  = 1'b0;
     report = '0;
   endtask
 
@@ -339,6 +443,8 @@ module tb_regs;
       waits++;
     end
     if (meet_phase == MeetAccess) drive_meet_event(meet_event);
+    // Sampled after every process driving at this edge has run
+    #1;
     rdata  = prdata;
     slverr = pslverr;
     idle();
@@ -469,6 +575,11 @@ module tb_regs;
         RegCntExecute,
         RegCntClear,
         RegCntRefill,
+        RegSnapStatus,
+        RegOvfLevel,
+        RegScrubStatus,
+        RegCntSlide,
+        RegCntSnapshot,
         12'h064,
         12'h070,
         12'h08C
@@ -489,24 +600,149 @@ module tb_regs;
     end_case();
   endtask
 
-  task automatic case_planned();
-    logic [11:0] planned[$] = '{
-        RegSnapCtrl,
-        RegSnapStatus,
-        RegOvfLevel,
-        RegScrubStatus,
-        RegCntSlide,
-        RegCntSnapshot,
-        RegCounterClear
-    };
-    begin_case("planned_and_write_only");
-    foreach (planned[i]) begin
-      if (planned[i] != RegCounterClear) apb_write(planned[i], 32'hFFFF_FFFF);
-      expect_read(planned[i], "planned");
-    end
+  task automatic case_write_only();
+    begin_case("write_only");
+    expect_read(RegCounterClear, "write-only");
     apb_write(RegCounterClear, 32'hFFFF_FFFE);
     expect_read(RegCntEvents, "COUNTER_CLEAR bit 0 low");
     check(model_count[SlotEvents] != 0, "events counted before the clear");
+    apb_write(RegCounterClear, 32'hFFFF_FFFF, 4'b1110);
+    expect_read(RegCntEvents, "COUNTER_CLEAR with byte 0 masked");
+    check(model_count[SlotEvents] != 0, "masked clear left the counter");
+    end_case();
+  endtask
+
+  task automatic case_ovf_level();
+    begin_case("ovf_level");
+    for (int round = 0; round < 40; round++) begin
+      ovf_occupancy  = 9'($urandom_range(256));
+      ovf_high_water = 9'($urandom_range(256));
+      idle($urandom_range(2));
+      expect_read(RegOvfLevel);
+    end
+    ovf_occupancy  = 9'd256;
+    ovf_high_water = 9'd256;
+    idle();
+    expect_read(RegOvfLevel, "full store");
+    apb_write(RegOvfLevel, 32'hFFFF_FFFF);
+    apb_write(RegCounterClear, 32'h1);
+    expect_read(RegOvfLevel, "after a write and COUNTER_CLEAR");
+    ovf_occupancy  = '0;
+    ovf_high_water = '0;
+    end_case();
+  endtask
+
+  task automatic case_slide_count();
+    logic [31:0] rdata;
+    logic        slverr;
+    int          waits;
+    begin_case("cnt_slide");
+    apb_write(RegCounterClear, 32'h1);
+    expect_read(RegCntSlide, "cleared");
+    for (int cycle = 0; cycle < 300; cycle++) begin
+      slide = $urandom_range(1);
+      idle();
+    end
+    clear_events();
+    expect_read(RegCntSlide);
+    check(model_count[SlotSlide] > 100, "model counted slides");
+    slide = 1'b1;
+    apb_transfer(1'b0, RegCntSlide, 32'h0, 4'h0, rdata, slverr, waits);
+    clear_events();
+    check_eq(rdata, last_expected[31:0], "read meets a slide");
+    slide = 1'b1;
+    apb_transfer(1'b1, RegCounterClear, 32'h1, 4'hF, rdata, slverr, waits);
+    clear_events();
+    expect_read(RegCntSlide, "clear meets a slide");
+    check_eq(model_count[SlotSlide], 32'h0, "model CNT_SLIDE after the clear");
+    end_case();
+  endtask
+
+  task automatic wait_walk_idle();
+    int limit = 0;
+    while ((snap_busy || model_snap_pending) && limit < 100) begin
+      idle();
+      limit++;
+    end
+    idle(2);
+    check(!snap_busy && !model_snap_pending, "walk did not end");
+  endtask
+
+  task automatic case_snapshot();
+    logic [31:0] rdata;
+    logic        slverr;
+    int          starts_before;
+    begin_case("snapshot_start_busy");
+    walk_auto   = 1'b1;
+    walk_length = 6;
+    apb_write(RegErrStatus, 32'hFFFF_FFFF);
+    apb_write(RegCounterClear, 32'h1);
+    apb_write(RegIrqEnable, 32'h0000_0800);
+
+    // Book written without the start bit
+    starts_before = snap_starts_seen;
+    apb_write(RegSnapCtrl, 32'h0000_0005);
+    expect_read(RegSnapCtrl, "book only");
+    expect_read(RegSnapStatus, "book only");
+    check(snap_starts_seen == starts_before, "start pulse without the start bit");
+
+    // Start, then a second start while the walk runs
+    apb_write(RegSnapCtrl, 32'h0000_0109);
+    expect_read(RegSnapStatus, "walk started");
+    expect_read(RegStatus, "walk started");
+    check(model_snap_busy(), "model busy after the start");
+    apb_write(RegSnapCtrl, 32'h0000_0103);
+    expect_read(RegErrStatus, "start while busy");
+    check(model_err_status[ErrSnapBusy], "model ERR_SNAP_BUSY");
+    expect_read(RegCntErrBase + 12'(4 * ErrSnapBusy), "start while busy");
+    expect_read(RegSnapStatus, "walked book kept");
+    expect_read(RegSnapCtrl, "book field written");
+    check_irq();
+    check(irq === 1'b1, "irq on ERR_SNAP_BUSY");
+    wait_walk_idle();
+    expect_read(RegSnapStatus, "walk ended");
+    expect_read(RegCntSnapshot, "walk ended");
+    check_eq(model_count[SlotSnapshot], 32'd1, "model CNT_SNAPSHOT");
+    check(snap_starts_seen == starts_before + 1, "one start forwarded");
+
+    // Start with byte 0 masked walks the stored book
+    apb_write(RegSnapCtrl, 32'h0000_01FF, 4'b0010);
+    expect_read(RegSnapStatus, "byte 1 only");
+    wait_walk_idle();
+
+    // Start written right after the previous one, before busy rises
+    walk_length = 2;
+    apb_write(RegSnapCtrl, 32'h0000_0101);
+    apb_write(RegSnapCtrl, 32'h0000_0102);
+    expect_read(RegCntErrBase + 12'(4 * ErrSnapBusy), "start before busy rose");
+    wait_walk_idle();
+    expect_read(RegCntSnapshot);
+
+    // Random starts against walks of random length
+    for (int round = 0; round < 150; round++) begin
+      walk_length = $urandom_range(0, 6);
+      case ($urandom_range(
+          4
+      ))
+        0: apb_write(RegSnapCtrl, 32'($urandom) | 32'h100, 4'($urandom));
+        1: apb_write(RegSnapCtrl, 32'($urandom));
+        2: expect_read(RegSnapStatus, "random");
+        3: expect_read(RegStatus, "random");
+        default: idle($urandom_range(1, 4));
+      endcase
+      if (round % 10 == 0) begin
+        expect_read(RegCntSnapshot, "random");
+        expect_read(RegCntErrBase + 12'(4 * ErrSnapBusy), "random");
+        expect_read(RegSnapCtrl, "random");
+      end
+    end
+    wait_walk_idle();
+    expect_read(RegCntSnapshot, "after random starts");
+    expect_read(RegErrStatus, "after random starts");
+    check(model_count[SlotSnapshot] > 5, "model saw completed walks");
+    check(model_count[NumCounters+ErrSnapBusy-1] > 2, "model saw refused starts");
+    apb_write(RegIrqEnable, 32'h0);
+    apb_write(RegErrStatus, 32'hFFFF_FFFF);
     end_case();
   endtask
 
@@ -637,11 +873,14 @@ module tb_regs;
 
   task automatic case_counters();
     begin_case("counters_random");
+    walk_auto = 1'b0;
     apb_write(RegCounterClear, 32'h1);
     for (int i = 0; i < NumCounters; i++) expect_read(RegCntEvents + 12'(4 * i), "cleared");
     for (int cycle = 0; cycle < 4000; cycle++) begin
       accept = $urandom_range(1);
       refill = $urandom_range(3) == 0;
+      slide = $urandom_range(3) == 0;
+      snap_done = $urandom_range(7) == 0;
       report = '0;
       if ($urandom_range(1)) begin
         event_type_e kind;
@@ -652,7 +891,10 @@ module tb_regs;
       idle();
     end
     clear_events();
+    snap_done = 1'b0;
     for (int i = 0; i < NumCounters; i++) expect_read(RegCntEvents + 12'(4 * i));
+    expect_read(RegCntSlide);
+    expect_read(RegCntSnapshot);
     for (int n = ErrFirst; n <= ErrLast; n++) expect_read(RegCntErrBase + 12'(4 * n));
     check(model_count[SlotAdd] > 0 && model_count[SlotClear] > 0, "model saw adds and clears");
     check(model_count[SlotAdd] < model_count[SlotRecords], "unapplied adds were not counted");
@@ -662,9 +904,15 @@ module tb_regs;
       logic [11:0] addr;
       accept = $urandom_range(1);
       refill = $urandom_range(1);
+      slide  = $urandom_range(1);
       if ($urandom_range(1)) drive_report(event_type_e'($urandom_range(5, 1)), 1'b1, ErrNone);
-      addr = ($urandom_range(1)) ? RegCntEvents + 12'(4 * $urandom_range(7)) :
-          RegCntErrBase + 12'(4 * $urandom_range(ErrLast, ErrFirst));
+      case ($urandom_range(
+          2
+      ))
+        0: addr = RegCntEvents + 12'(4 * $urandom_range(7));
+        1: addr = RegCntErrBase + 12'(4 * $urandom_range(ErrLast, ErrFirst));
+        default: addr = RegCntSlide;
+      endcase
       expect_read(addr, "under traffic");
       if (round % 50 == 49) apb_write(RegCounterClear, 32'h1);
     end
@@ -672,6 +920,9 @@ module tb_regs;
     apb_write(RegCounterClear, 32'h1);
     for (int i = 0; i < NumCounters; i++) expect_read(RegCntEvents + 12'(4 * i), "cleared");
     for (int n = ErrFirst; n <= ErrLast; n++) expect_read(RegCntErrBase + 12'(4 * n), "cleared");
+    expect_read(RegCntSlide, "cleared");
+    expect_read(RegCntSnapshot, "cleared");
+    walk_auto = 1'b1;
     end_case();
   endtask
 
@@ -855,20 +1106,28 @@ module tb_regs;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    rst_n       = 1'b1;
-    psel        = 1'b0;
-    penable     = 1'b0;
-    pwrite      = 1'b0;
-    paddr       = '0;
-    pwdata      = '0;
-    pstrb       = '0;
-    pprot       = '0;
-    init_done   = 1'b0;
-    stale       = '0;
-    epochs      = '0;
-    stash_count = '0;
-    scrub_passes = '0;
-    clear_wait  = 1'b0;
+    rst_n            = 1'b1;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    paddr            = '0;
+    pwdata           = '0;
+    pstrb            = '0;
+    pprot            = '0;
+    init_done        = 1'b0;
+    stale            = '0;
+    epochs           = '0;
+    stash_count      = '0;
+    scrub_passes     = '0;
+    clear_wait       = 1'b0;
+    slide            = 1'b0;
+    ovf_occupancy    = '0;
+    ovf_high_water   = '0;
+    snap_busy        = 1'b0;
+    snap_done        = 1'b0;
+    pulse_errors     = 0;
+    snap_starts_seen = 0;
+    reset_seen       = 1'b0;
     clear_events();
 
     // Reset falls before the first clock edge
@@ -880,7 +1139,10 @@ module tb_regs;
     case_reset_values();
     case_unmapped();
     case_read_only();
-    case_planned();
+    case_write_only();
+    case_ovf_level();
+    case_slide_count();
+    case_snapshot();
     case_status_inputs();
     case_irq_enable_strobes();
     case_errors_w1c();
