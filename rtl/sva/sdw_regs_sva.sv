@@ -109,6 +109,7 @@ module sdw_regs_sva
   logic               counter_clear_prev;
   logic [StashIdxW:0] stash_count_prev;
   logic [StashIdxW:0] stash_high_prev;
+  logic               snap_busy_prev;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -116,11 +117,13 @@ module sdw_regs_sva
       counter_clear_prev <= 1'b0;
       stash_count_prev   <= '0;
       stash_high_prev    <= '0;
+      snap_busy_prev     <= 1'b0;
     end else begin
       history_valid      <= 1'b1;
       counter_clear_prev <= counter_clear;
       stash_count_prev   <= ordtab_regs_stash_count;
       stash_high_prev    <= stash_high_q;
+      snap_busy_prev     <= egress_regs_snap_busy;
     end
   end
 
@@ -180,9 +183,11 @@ module sdw_regs_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     regs_egress_snap_start |=> !regs_egress_snap_start);
 
+  // The walk may answer a start in the cycle of the pulse, so its busy level
+  // is checked in the cycle of the write
   a_snap_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    regs_egress_snap_start |-> !egress_regs_snap_busy);
+    regs_egress_snap_start |-> history_valid && !snap_busy_prev);
 
   a_snap_start_written :
   assert property (@(posedge clk) disable iff (!rst_n)

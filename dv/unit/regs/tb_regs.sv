@@ -278,7 +278,7 @@ module tb_regs;
   // ---------------------------------------------------------------------------
   // Snapshot walk
   // ---------------------------------------------------------------------------
-  // Stands in for the walk: busy rises one to three cycles after a start and
+  // Stands in for the walk: busy rises zero to two cycles after a start and
   // falls with done in its last cycle or just after it. While walk_auto is
   // low the cases drive busy and done themselves.
   logic walk_auto;
@@ -296,7 +296,7 @@ module tb_regs;
         done_late = 1'b0;
       end
       if (walk_auto && rst_n && snap_start) begin
-        repeat ($urandom_range(1, 3)) @(negedge clk);
+        repeat ($urandom_range(0, 2)) @(negedge clk);
         snap_busy = 1'b1;
         repeat (walk_length) @(negedge clk);
         if ($urandom_range(1)) begin
