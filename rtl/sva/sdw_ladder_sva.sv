@@ -16,7 +16,13 @@ module sdw_ladder_sva
     input logic                                               sched_ladder_commit_s3,
     input ladder_result_t                                     ladder_sched_result_s4,
     input ladder_status_t [NumBookSides-1:0]                  ladder_sched_status,
-    input level_t         [NumBookSides-1:0][LadderDepth-1:0] ladder_entries_q
+    input level_t         [NumBookSides-1:0][LadderDepth-1:0] ladder_entries_q,
+    input logic                                               recent_valid_q,
+    input book_t                                              recent_book_q,
+    input logic                                               recent_side_q,
+    input level_t         [ LadderDepth-1:0]                  recent_entries_q,
+    input logic           [NumBookSides-1:0]                  writeback_entries_q,
+    input logic           [NumBookSides-1:0]                  writeback_status_q
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -25,6 +31,19 @@ module sdw_ladder_sva
   function automatic logic key_less(input key_t left, input key_t right);
     return $signed(left) < $signed(right);
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Ladder entries as every reader sees them
+  // ---------------------------------------------------------------------------
+  // A pass result reaches the ladder flops one cycle after the pass, so the
+  // checks below read it from the result register until then.
+  level_t [NumBookSides-1:0][LadderDepth-1:0] entries_now;
+
+  always_comb begin
+    for (int bs = 0; bs < NumBookSides; bs++) begin
+      entries_now[bs] = writeback_entries_q[bs] ? recent_entries_q : ladder_entries_q[bs];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Ladder shape per book-side
@@ -40,11 +59,11 @@ module sdw_ladder_sva
       sorted_ok[bs] = 1'b1;
       range_ok[bs]  = held <= ladder_count_t'(Depth);
       for (int i = 0; i < Depth; i++) begin
-        if (ladder_count_t'(i) < held && ladder_entries_q[bs][i].count == '0) begin
+        if (ladder_count_t'(i) < held && entries_now[bs][i].count == '0) begin
           range_ok[bs] = 1'b0;
         end
         if (i + 1 < Depth && ladder_count_t'(i + 1) < held && !key_less(
-                ladder_entries_q[bs][i].key, ladder_entries_q[bs][i+1].key
+                entries_now[bs][i].key, entries_now[bs][i+1].key
             )) begin
           sorted_ok[bs] = 1'b0;
         end
@@ -52,8 +71,7 @@ module sdw_ladder_sva
 
       horizon_ok[bs] = 1'b1;
       if (!ladder_sched_status[bs].horizon_inf && held != '0 && held <= ladder_count_t'(Depth)) begin
-        horizon_ok[bs] =
-            !key_less(ladder_sched_status[bs].horizon, ladder_entries_q[bs][held-1'b1].key);
+        horizon_ok[bs] = !key_less(ladder_sched_status[bs].horizon, entries_now[bs][held-1'b1].key);
       end
     end
   end
@@ -81,9 +99,9 @@ module sdw_ladder_sva
         for (int j = i + 1; j < Depth; j++) begin
           if (ladder_count_t'(j) < ladder_sched_status[book_side(
                   last_book, s[0]
-              )].count && ladder_entries_q[book_side(
+              )].count && entries_now[book_side(
                   last_book, s[0]
-              )][i].key == ladder_entries_q[book_side(
+              )][i].key == entries_now[book_side(
                   last_book, s[0]
               )][j].key) begin
             distinct_ok[s] = 1'b0;
@@ -168,10 +186,10 @@ module sdw_ladder_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     ladder_sched_result_s4.valid |->
       (!ladder_sched_result_s4.bid_top.valid || ladder_sched_result_s4.bid_top.level ==
-       ladder_entries_q[book_side(
+       entries_now[book_side(
       ladder_sched_result_s4.book, SideBid
   )][0]) && (!ladder_sched_result_s4.ask_top.valid ||
-             ladder_sched_result_s4.ask_top.level == ladder_entries_q[book_side(
+             ladder_sched_result_s4.ask_top.level == entries_now[book_side(
       ladder_sched_result_s4.book, SideAsk
   )][0]));
 
@@ -186,7 +204,7 @@ module sdw_ladder_sva
 
   always_ff @(posedge clk) begin
     for (int bs = 0; bs < NumBookSides; bs++) begin
-      entries_past[bs] <= ladder_entries_q[bs];
+      entries_past[bs] <= entries_now[bs];
       frozen_past[bs]  <= !(sched_ladder_op_valid_s3 && sched_ladder_commit_s3 &&
                             sched_ladder_op_s3.book == book_t'(bs / 2));
     end
@@ -194,7 +212,7 @@ module sdw_ladder_sva
 
   always_comb begin
     for (int bs = 0; bs < NumBookSides; bs++) begin
-      entries_kept[bs] = !frozen_past[bs] || (ladder_entries_q[bs] == entries_past[bs]);
+      entries_kept[bs] = !frozen_past[bs] || (entries_now[bs] == entries_past[bs]);
     end
   end
 
@@ -210,6 +228,27 @@ module sdw_ladder_sva
         ladder_sched_status[bs]
     ));
   end
+
+  // ---------------------------------------------------------------------------
+  // Write back
+  // ---------------------------------------------------------------------------
+  writeback_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(writeback_entries_q));
+
+  writeback_from_recent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (writeback_entries_q | writeback_status_q) != '0 |-> recent_valid_q);
+
+  writeback_recent_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    writeback_entries_q != '0 |->
+      writeback_entries_q[book_side(
+      recent_book_q, recent_side_q
+  )]);
+
+  writeback_recent_book :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (writeback_status_q & ~(NumBookSides'(2'b11) << (2 * recent_book_q))) == '0);
 
 endmodule
 

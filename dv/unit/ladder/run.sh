@@ -11,7 +11,7 @@ mkdir -p "$build"
 verilator --binary --assert --x-assign unique --x-initial unique \
   -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_ladder --Mdir "$build/obj" -o tb_ladder \
-  -j "$(nproc)" -CFLAGS -O1 \
+  -j "${JOBS:-2}" -CFLAGS -O1 \
   -f dv/unit/ladder/files.f >"$build/build.log" 2>&1 || {
   tail -n 40 "$build/build.log"
   echo "ladder: 0 passed, 1 failed"

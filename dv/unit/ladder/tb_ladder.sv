@@ -255,22 +255,46 @@ module tb_ladder;
     return errors;
   endfunction
 
-  // Held entries are read from inside the design, because only the tops leave it
+  // Held entries are read from inside the design, because only the tops leave
+  // it. A pass result waits one cycle in the result register before it is
+  // written to the ladder flops, so it is read there until then.
+  function automatic level_t held_entry(input int bs, input int index);
+    if (dut.writeback_entries_q[bs]) return dut.recent_entries_q[index];
+    return dut.ladder_entries_q[bs][index];
+  endfunction
+
   function automatic int check_entries(input int bs);
-    int errors = 0;
+    int     errors = 0;
+    level_t entry;
     for (int i = 0; i < lm_entry_count(bs); i++) begin
-      errors += lm_check_entry(
-          bs,
-          i,
-          key_value(
-              dut.ladder_entries_q[bs][i].key
-          ),
-          int'(dut.ladder_entries_q[bs][i].qty),
-          int'(dut.ladder_entries_q[bs][i].count)
-      );
+      entry = held_entry(bs, i);
+      errors += lm_check_entry(bs, i, key_value(entry.key), int'(entry.qty), int'(entry.count));
     end
     return errors;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bypass coverage
+  // ---------------------------------------------------------------------------
+  // Passes that read the previous pass from the result register, on the same
+  // side and on the other side, and selections taken from it
+  int chained_same;
+  int chained_other;
+  int recent_selects;
+
+  initial begin
+    chained_same   = 0;
+    chained_other  = 0;
+    recent_selects = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && sched_ladder_op_valid_s3 && dut.chain_q) begin
+      if (sched_ladder_op_s3.side == dut.recent_side_q) chained_same++;
+      else chained_other++;
+    end
+    if (rst_n && sched_ladder_sel_valid_s2 && |dut.select_recent_s2) recent_selects++;
+  end
 
   // ---------------------------------------------------------------------------
   // Stimulus
@@ -355,6 +379,13 @@ module tb_ladder;
     end
 
     lm_print_stats();
+    $display(
+        "ladder: %0d chained passes on the same side, %0d on the other side, %0d selections from the result register",
+        chained_same, chained_other, recent_selects);
+    if (chained_same == 0 || chained_other == 0 || recent_selects == 0) begin
+      $display("ladder: a bypass case was never exercised");
+      failed++;
+    end
     $display("ladder: %0d idle-cycle failures, %0d model invariant failures", idle_failures,
              lm_invariant_errors());
     failed += idle_failures + lm_invariant_errors();
