@@ -102,12 +102,14 @@ module sdw_ladder
   // ---------------------------------------------------------------------------
   // Pass operands
   // ---------------------------------------------------------------------------
-  logic                                  op_side_s3;
-  logic                                  op_event_s3;
-  logic                                  op_append_s3;
-  logic                                  op_clear_s3;
-  level_t         [1:0][LadderDepth-1:0] in_entries_s3;
-  ladder_status_t [1:0]                  in_status_s3;
+  logic                                              op_side_s3;
+  logic                                              op_event_s3;
+  logic                                              op_append_s3;
+  logic                                              op_clear_s3;
+  level_t         [            1:0][LadderDepth-1:0] in_entries_s3;
+  ladder_status_t [            1:0]                  in_status_s3;
+
+  level_t         [LadderDepth-1:0]                  pass_in_entries_s3;
 
   assign op_side_s3   = sched_ladder_op_s3.side;
   assign op_event_s3  = sched_ladder_op_s3.kind == LadEvent;
@@ -119,6 +121,7 @@ module sdw_ladder
       in_entries_s3[s] = (chain_q && recent_side_q == s[0]) ? recent_entries_q : work_entries_q[s];
       in_status_s3[s]  = chain_q ? recent_status_q[s] : work_status_q[s];
     end
+    pass_in_entries_s3 = in_entries_s3[op_side_s3];
   end
 
   // ---------------------------------------------------------------------------
@@ -135,7 +138,7 @@ module sdw_ladder
       .sched_pass_change0_s3         (sched_ladder_op_s3.change0),
       .sched_pass_change1_s3         (sched_ladder_op_s3.change1),
       .sched_pass_append_s3          (sched_ladder_op_s3.append),
-      .work_pass_entries_s3          (in_entries_s3[op_side_s3]),
+      .work_pass_entries_s3          (pass_in_entries_s3),
       .work_pass_status_s3           (in_status_s3[op_side_s3]),
       .pass_ladder_entries_s3        (pass_entries_s3),
       .pass_ladder_status_s3         (pass_status_s3),
@@ -197,7 +200,7 @@ module sdw_ladder
     if (sched_ladder_op_valid_s3) begin
       recent_book_q    <= sched_ladder_op_s3.book;
       recent_side_q    <= op_side_s3;
-      recent_entries_q <= post_entries_s3[op_side_s3];
+      recent_entries_q <= write_entries_s3 ? pass_entries_s3 : pass_in_entries_s3;
       recent_status_q  <= post_status_s3;
     end
   end

@@ -75,7 +75,7 @@ module sdw_ordtab
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
-    end else begin
+    end else if (ingress_ordtab_valid_s0 || valid_s1) begin
       valid_s1 <= ingress_ordtab_valid_s0;
     end
   end
@@ -237,7 +237,7 @@ module sdw_ordtab
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
-    end else begin
+    end else if (valid_s1 || valid_s2) begin
       valid_s2 <= valid_s1;
     end
   end
@@ -634,8 +634,12 @@ module sdw_ordtab
       ordtab_sched_valid_s3 <= 1'b0;
       stale_valid_q         <= 1'b0;
     end else begin
-      ordtab_sched_valid_s3 <= valid_s2;
-      stale_valid_q         <= error_raise_s2;
+      if (valid_s2 || ordtab_sched_valid_s3) begin
+        ordtab_sched_valid_s3 <= valid_s2;
+      end
+      if (error_raise_s2 || stale_valid_q) begin
+        stale_valid_q <= error_raise_s2;
+      end
     end
   end
 

@@ -95,14 +95,19 @@ module sdw_ordtab_scrub
   // The block trails a clear by one cycle, which is enough because a book's
   // next clear starts two cycles later at the earliest. It trails a pass
   // completion too, which can only lift a block.
+  logic [NumBooks-1:0] clear_block_next;
+
+  always_comb begin
+    for (int book = 0; book < NumBooks; book++) begin
+      clear_block_next[book] = (ingress_ordtab_epochs[book] + epoch_t'(1)) == oldest_epoch_q[book];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordtab_ingress_clear_block <= '0;
-    end else begin
-      for (int book = 0; book < NumBooks; book++) begin
-        ordtab_ingress_clear_block[book] <=
-            ((ingress_ordtab_epochs[book] + epoch_t'(1)) == oldest_epoch_q[book]);
-      end
+    end else if (clear_block_next != ordtab_ingress_clear_block) begin
+      ordtab_ingress_clear_block <= clear_block_next;
     end
   end
 

@@ -147,7 +147,7 @@ module sdw_ordtab_stash
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ordtab_regs_stash_count <= '0;
-    end else begin
+    end else if (live_count != ordtab_regs_stash_count) begin
       ordtab_regs_stash_count <= live_count;
     end
   end

@@ -61,3 +61,49 @@ printf '%-20s %s\n' \
   "worst setup slack" "$worst ps (corner ${corner:-none})" \
   "worst path start"  "$start" \
   "worst path end"    "$end"
+
+# -----------------------------------------------------------------------------
+# Worst path of each class at the slow corner
+# -----------------------------------------------------------------------------
+# The port delays of a unit run stand for logic that is often a flop inside
+# the block, so flop-to-flop paths are reported apart from port paths.
+results=${reports/\/reports\//\/results\/}
+design=$(basename "$(dirname "$reports")")
+lib_dir=${FLOW_HOME:?FLOW_HOME must name the OpenROAD flow directory}/platforms/asap7/lib/NLDM
+libs="$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
+$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz
+$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
+$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+$lib_dir/fakeram7_2048x39.lib
+$lib_dir/fakeregfile_128x64.lib"
+netlist=$results/1_2_yosys.v
+sdc=$results/1_synth.sdc
+
+for file in $libs "$netlist" "$sdc"; do
+  [[ -s $file ]] || fail "missing or empty $file"
+done
+
+class_log=$reports/paths.log
+SDW_LIBS=$libs SDW_NETLIST=$netlist SDW_SDC=$sdc SDW_TOP=$design \
+  sta -no_splash -exit "$(dirname "$0")/paths.tcl" >"$class_log" 2>&1 ||
+  fail "sta failed, see $class_log"
+! grep -q '^Error' "$class_log" || fail "sta reported errors, see $class_log"
+
+class_paths=$(awk '
+  $1 == "class"       { class = $2; next }
+  $1 == "Startpoint:" { start = $2 }
+  $1 == "Endpoint:"   { end = $2 }
+  $2 == "slack"       { print class, $1, start, end }
+' "$class_log")
+
+for class in flop_to_flop input_to_flop flop_to_output; do
+  read -r _ slack start end < <(awk -v class="$class" '$1 == class' <<< "$class_paths" |
+    sort -g -k2,2 | head -n 1) || true
+  [[ ${slack:-} =~ ^-?[0-9]+(\.[0-9]+)?$ ]] || fail "no $class path in $class_log"
+  printf '%-20s %s\n' \
+    "${class//_/ }" "$slack ps" \
+    "  start" "$start" \
+    "  end" "$end"
+  slack=
+done

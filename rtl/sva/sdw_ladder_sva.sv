@@ -199,20 +199,28 @@ module sdw_ladder_sva
   // The entry history is kept in flops here, because $stable on an element of
   // the entry array fails spuriously in Verilator 5.052.
   level_t [NumBookSides-1:0][LadderDepth-1:0] entries_past;
+  logic [NumBookSides-1:0] frozen_now;
   logic [NumBookSides-1:0] frozen_past;
+  logic [NumBookSides-1:0] entries_same;
   logic [NumBookSides-1:0] entries_kept;
-
-  always_ff @(posedge clk) begin
-    for (int bs = 0; bs < NumBookSides; bs++) begin
-      entries_past[bs] <= entries_now[bs];
-      frozen_past[bs]  <= !(sched_ladder_op_valid_s3 && sched_ladder_commit_s3 &&
-                            sched_ladder_op_s3.book == book_t'(bs / 2));
-    end
-  end
 
   always_comb begin
     for (int bs = 0; bs < NumBookSides; bs++) begin
-      entries_kept[bs] = !frozen_past[bs] || (entries_now[bs] == entries_past[bs]);
+      frozen_now[bs]   = !(sched_ladder_op_valid_s3 && sched_ladder_commit_s3 &&
+                           sched_ladder_op_s3.book == book_t'(bs / 2));
+      entries_same[bs] = entries_now[bs] == entries_past[bs];
+      entries_kept[bs] = !frozen_past[bs] || entries_same[bs];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int bs = 0; bs < NumBookSides; bs++) begin
+      if (!entries_same[bs]) begin
+        entries_past[bs] <= entries_now[bs];
+      end
+      if (frozen_now[bs] != frozen_past[bs]) begin
+        frozen_past[bs] <= frozen_now[bs];
+      end
     end
   end
 

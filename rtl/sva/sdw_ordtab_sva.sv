@@ -189,11 +189,19 @@ module sdw_ordtab_sva
         handled_q[h]  <= '0;
       end
     end else begin
-      passes_last_q <= scrub_passes;
+      if (pass_counted) begin
+        passes_last_q <= scrub_passes;
+      end
       for (int h = 0; h < NumHalves; h++) begin
-        read_last_q[h]    <= scrub_read[h];
-        pointer_last_q[h] <= scrub_pointer[h];
-        resolved_q[h]     <= resolved[h];
+        if (scrub_read[h] || read_last_q[h]) begin
+          read_last_q[h] <= scrub_read[h];
+        end
+        if (pointer_moved[h]) begin
+          pointer_last_q[h] <= scrub_pointer[h];
+        end
+        if (resolved[h] != resolved_q[h]) begin
+          resolved_q[h] <= resolved[h];
+        end
         if (scrub_read[h]) begin
           read_set_q[h]     <= ram_addr[h];
           landed_q[h]       <= 1'b0;
@@ -204,8 +212,8 @@ module sdw_ordtab_sva
         end
         if (pass_counted) begin
           handled_q[h] <= HandledW'(pointer_moved[h]);
-        end else begin
-          handled_q[h] <= handled_q[h] + HandledW'(pointer_moved[h]);
+        end else if (pointer_moved[h]) begin
+          handled_q[h] <= handled_q[h] + HandledW'(1);
         end
       end
     end
