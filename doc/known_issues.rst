@@ -37,8 +37,11 @@ reasoning or by a probe. Each line gives the reason.
        the whole block needs over 10 GB. Units were synthesized one at a time
        with the same configuration through the flow's ``synth-report``
        target, as ``syn/README.rst`` describes. Worst setup slack at the slow
-       corner: ladder +130 ps, egress +479 ps, regs +181 ps, ordtab +478 ps
-       and ingress +19 ps once nets driving the RAM macros were buffered. The
+       corner: egress +479 ps, regs +181 ps, ordtab +478 ps and ingress
+       +19 ps once nets driving the RAM macros were buffered. The ladder,
+       since its pass result was registered, was synthesized only with 2 of
+       its 16 books: +1,068 ps from flop to flop and +169 ps from the pass
+       request ports, which carry the 40% port delay in a unit run. The
        deep store misses by 1,531 ps in the find-next stage from the leaf read
        to the key registers, where a serial first-bit scan followed the read
        mux. That scan has since been replaced by a log-depth prefix count and

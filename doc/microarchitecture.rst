@@ -45,10 +45,18 @@ Ladder
 ======
 
 One compare-and-shift datapath serves all 32 ladders. In the cycle before a
-pass both sides of the pass's book are copied into a working register. If the
-pass in flight hits the same book, the working register takes that pass's
-result instead, so passes on one book can follow each other in consecutive
-cycles. The pass applies both changes of an event in order, which lets a
+pass both sides of the pass's book are copied into a working register. The
+pass result goes into a result register, which holds the passed side and the
+status of both sides of its book, and is written back to that book's ladder
+flops in the next cycle. A selection of the book in that cycle reads the
+result register instead of the ladder flops, and so does the status seen by
+the refill engine. A pass that directly follows a pass on the same book reads
+the result register in place of the working register, so passes on one book
+can follow each other in consecutive cycles. The path through the pass then
+ends at the result register alone, and neither the write back to the 32
+ladders nor the selection mux follows the pass in the same cycle.
+
+The pass applies both changes of an event in order, which lets a
 price-changing modify remove its old level and insert its new one together.
 
 The rules below bind every user of the ladder.
