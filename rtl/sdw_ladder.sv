@@ -42,7 +42,8 @@ module sdw_ladder
   // ---------------------------------------------------------------------------
   // The pass result is written back one cycle after the pass, so until then
   // the result register holds the latest state of the passed side and both
-  // statuses of its book. Every reader of the ladder flops takes it from here.
+  // statuses of its book. Selections and the status outputs read it from here
+  // until the write lands.
   logic                                              recent_valid_q;
   book_t                                             recent_book_q;
   logic                                              recent_side_q;
