@@ -19,23 +19,23 @@ DRAW_SIZE = 30
 MIN_PER_UNIT = 2
 
 COLUMNS = [
-    "id", "unit", "file", "line", "class", "operator", "old", "new", "tests",
-    "in_ci", "status", "waiver",
+    "id", "unit", "file", "line", "class", "operator", "old", "new", "above",
+    "tests", "in_ci", "status", "waiver",
 ]
 
 # -----------------------------------------------------------------------------
 # Units, their files and the tests that should catch them
 # -----------------------------------------------------------------------------
 UNITS = {
-    "sdw_ingress": (["rtl/sdw_ingress.sv"], "ingress top"),
+    "sdw_ingress": (["rtl/sdw_ingress.sv"], "ingress top:corners"),
     "sdw_ordtab": (["rtl/sdw_ordtab.sv", "rtl/sdw_ordtab_stash.sv",
-                    "rtl/sdw_ordtab_scrub.sv"], "ordtab top"),
-    "sdw_deep": (["rtl/sdw_deep.sv", "rtl/sdw_deep_find.sv"], "levelpipe top"),
-    "sdw_ovf": (["rtl/sdw_ovf.sv"], "ovf top"),
-    "sdw_ladder": (["rtl/sdw_ladder.sv", "rtl/sdw_ladder_pass.sv"], "ladder top"),
-    "sdw_sched": (None, "levelpipe top"),
-    "sdw_egress": (["rtl/sdw_egress.sv"], "top"),
-    "sdw_regs": (["rtl/sdw_regs.sv"], "regs top"),
+                    "rtl/sdw_ordtab_scrub.sv"], "ordtab top:corners"),
+    "sdw_deep": (["rtl/sdw_deep.sv", "rtl/sdw_deep_find.sv"], "levelpipe top:corners"),
+    "sdw_ovf": (["rtl/sdw_ovf.sv"], "ovf top:corners"),
+    "sdw_ladder": (["rtl/sdw_ladder.sv", "rtl/sdw_ladder_pass.sv"], "ladder top:corners"),
+    "sdw_sched": (None, "levelpipe top:corners"),
+    "sdw_egress": (["rtl/sdw_egress.sv"], "top:corners"),
+    "sdw_regs": (["rtl/sdw_regs.sv"], "regs top:corners"),
 }
 
 # -----------------------------------------------------------------------------
@@ -327,6 +327,14 @@ def unit_files(unit):
     return files
 
 
+# The nearest non-blank line above, which tells apart lines of equal text
+def line_above(lines, number):
+    for text in reversed(lines[:number - 1]):
+        if text.strip():
+            return text.strip()
+    return ""
+
+
 def candidates():
     rows = []
     for unit in UNITS:
@@ -373,7 +381,7 @@ def candidates():
                 rows.append({
                     "unit": unit, "file": name, "line": number,
                     "class": classify(kind, target, expression),
-                    "old": text.strip(), "faults": faults,
+                    "old": text.strip(), "above": line_above(lines, number), "faults": faults,
                     "comment": text[len(code):].strip(),
                 })
     return rows
@@ -497,7 +505,8 @@ def main():
         table.append({
             "id": f"M{next_id:02d}", "unit": row["unit"], "file": row["file"],
             "line": row["line"], "class": row["class"], "operator": operator,
-            "old": row["old"], "new": new_line, "tests": UNITS[row["unit"]][1],
+            "old": row["old"], "new": new_line, "above": row["above"],
+            "tests": UNITS[row["unit"]][1],
             "in_ci": "no, not yet run", "status": "not run", "waiver": "",
         })
         next_id += 1

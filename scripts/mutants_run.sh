@@ -7,7 +7,8 @@ set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$(realpath -m "${MUTANT_TABLE:-$root/dv/mutants/table.csv}")
 work=$(realpath -m "${MUTANT_BUILD:-$root/build/mutants}")
-parallel=${JOBS:-$(nproc)}
+cores=$(nproc)
+parallel=${MUTANT_PARALLEL:-$((cores > 2 ? cores * 3 / 4 : 1))}
 limit=${MUTANT_TIMEOUT:-900}
 max_waivers=2
 record=0
@@ -27,61 +28,101 @@ done
 # Settings shared by the unmutated and the mutated runs
 export JOBS=${MUTANT_TEST_JOBS:-2}
 export TMPDIR=${TMPDIR:-/tmp}
-unset BUILD_DIR OVF_BUILD
+unset BUILD_DIR OVF_BUILD TESTS EXTRA_ARGS
 
 # Failure evidence in a simulation log. A wall-clock kill leaves none.
-evidence='%Error|%Fatal|Assertion failed|^FAIL|: FAIL|^ERROR|MISMATCH|watchdog|timeout|[^0-9][1-9][0-9]* failed'
+evidence='%Error|%Fatal|Assertion failed|^FAIL|: FAIL|^ERROR|MISMATCH|watchdog|timeout|cycle limit|[^0-9][1-9][0-9]* failed'
 
-[[ -f $table ]] || {
-  echo "mutants: no table at $table"
-  echo "mutants: 0 killed, 0 survived, 1 not run"
+start_time=$SECONDS
+
+fail_early() {
+  echo "mutants: $1"
+  echo "mutants: 0 killed, 0 equivalent, 0 survived, 1 not run"
   exit 1
 }
+
+[[ -f $table ]] || fail_early "no table at $table"
+git -C "$root" rev-parse --verify -q HEAD > /dev/null || fail_early "$root is not a git work tree"
 
 # -----------------------------------------------------------------------------
 # Table access
 # -----------------------------------------------------------------------------
+# One line per row: id, unit, in CI, waived, tests. Rows whose first test is
+# slow come first, so the longest runs start at once.
 list_rows() {
-  python3 - "$table" "${selected[@]}" <<'EOF'
+  python3 - "$table" "${selected[@]}" << 'EOF'
 import csv, sys
 wanted = set(sys.argv[2:])
+weight = {"top": 0, "ladder": 1, "eqy": 2, "levelpipe": 3}
+rows = []
 with open(sys.argv[1], newline="") as handle:
     for row in csv.DictReader(handle):
         if wanted and row["id"] not in wanted:
             continue
+        tests = row["tests"].split()
+        first = tests[0].split(":")[0] if tests else ""
         in_ci = "yes" if row["in_ci"].strip().lower().startswith("yes") else "no"
         waived = "waived" if row["waiver"].strip() else "-"
-        print(row["id"], row["unit"], in_ci, waived, ",".join(row["tests"].split()))
+        rows.append((weight.get(first, 9), row["id"], row["unit"], in_ci, waived,
+                     ",".join(tests) or "none"))
+missing = wanted - {r[1] for r in rows}
+for name in sorted(missing):
+    print(f"mutants: no row {name}", file=sys.stderr)
+for row in sorted(rows, key=lambda r: r[0]):
+    print(*row[1:])
 EOF
 }
 
+# Finds the row's old text in its file, whatever line it is on now, and puts
+# the new text in its place. Where the text is on several lines, the one
+# below the row's line above is taken. The line number found is printed.
 apply_row() {
-  python3 - "$table" "$1" "$2" <<'EOF'
+  python3 - "$table" "$1" "$2" << 'EOF'
 import csv, pathlib, sys
 table, mutant, copy = sys.argv[1:]
-row = next(r for r in csv.DictReader(open(table, newline="")) if r["id"] == mutant)
+with open(table, newline="") as handle:
+    row = next(r for r in csv.DictReader(handle) if r["id"] == mutant)
 path = pathlib.Path(copy) / row["file"]
-lines = path.read_text().split("\n")
-number = int(row["line"])
-if number > len(lines) or lines[number - 1].strip() != row["old"]:
-    moved = [str(i + 1) for i, text in enumerate(lines) if text.strip() == row["old"]]
-    hint = f", text now at line {','.join(moved)}" if moved else ", text gone"
-    print(f"{row['file']}:{number} no longer holds the old text{hint}")
+if not path.is_file():
+    print(f"{row['file']} is gone")
     sys.exit(3)
-text = lines[number - 1]
-lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
+lines = path.read_text().split("\n")
+
+
+def above(index):
+    for text in reversed(lines[:index]):
+        if text.strip():
+            return text.strip()
+    return ""
+
+
+found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+if not found:
+    print(f"the old text is gone from {row['file']}")
+    sys.exit(3)
+if len(found) > 1:
+    where = ", ".join(str(i + 1) for i in found)
+    found = [i for i in found if row.get("above") and above(i) == row["above"]]
+    if len(found) != 1:
+        print(f"the old text is on lines {where} of {row['file']} and its line above "
+              f"picks {len(found)} of them")
+        sys.exit(3)
+index = found[0]
+text = lines[index]
+lines[index] = text[:len(text) - len(text.lstrip())] + row["new"]
 path.write_text("\n".join(lines))
+print(index + 1)
 EOF
 }
 
 record_results() {
-  python3 - "$table" "$work/results.txt" "$work/baseline" <<'EOF'
+  python3 - "$table" "$work/results.txt" "$work/baseline" << 'EOF'
 import csv, pathlib, sys
 table, results, baseline = sys.argv[1:]
 outcome = {}
 for line in open(results):
-    mutant, status = line.rstrip("\n").split("\t", 1)
-    outcome[mutant] = status
+    mutant, number, status = line.rstrip("\n").split("\t", 2)
+    outcome[mutant] = (number, status)
 with open(table, newline="") as handle:
     reader = csv.DictReader(handle)
     fields = reader.fieldnames
@@ -89,12 +130,15 @@ with open(table, newline="") as handle:
 for row in rows:
     if row["id"] not in outcome:
         continue
-    row["status"] = outcome[row["id"]]
+    number, status = outcome[row["id"]]
+    row["status"] = status
+    if number.isdigit():
+        row["line"] = number
     if row["in_ci"].lower().startswith("yes"):
         continue
-    first = row["tests"].split()[0]
+    first = row["tests"].split()[0].replace(":", "-")
     state = pathlib.Path(baseline, first + ".result")
-    if state.exists() and state.read_text().strip() == "pass":
+    if state.exists() and state.read_text().strip() in ("pass", "proved"):
         row["in_ci"] = "yes"
     elif state.exists():
         row["in_ci"] = f"no, {first} fails unmutated"
@@ -106,10 +150,15 @@ EOF
 }
 
 # -----------------------------------------------------------------------------
-# Running one test in a copy
+# Tests
 # -----------------------------------------------------------------------------
-# Copies come from the committed tree, because the line numbers in the
-# table refer to it and the work tree can hold edits in progress.
+# A test is a unit name (dv/unit/<name>/run.sh), top:<test> or
+# top:<test>:<events> for one top-level test with its event count cut, or
+# eqy:<name> for the proof dv/formal/eqy/<name>.eqy of the mutant against
+# the unmutated design.
+#
+# Copies come from the committed tree, because the work tree can hold edits
+# in progress.
 make_copy() {
   rm -rf "$1"
   mkdir -p "$1"
@@ -117,40 +166,72 @@ make_copy() {
 }
 
 test_script() {
-  if [[ $1 == top ]]; then echo dv/tb/run.sh; else echo "dv/unit/$1/run.sh"; fi
+  case $1 in
+    top:*) echo dv/tb/run.sh ;;
+    *) echo "dv/unit/$1/run.sh" ;;
+  esac
 }
 
 test_folder() {
-  if [[ $1 == top ]]; then echo build/tb; else echo "build/$1"; fi
+  case $1 in
+    top:*) echo build/tb ;;
+    *) echo "build/$1" ;;
+  esac
 }
 
 test_binary() {
   case $1 in
-    top) echo build/tb/obj/tb_top ;;
+    top:*) echo build/tb/obj/tb_top ;;
     regs) echo build/regs/obj/Vtb_regs ;;
     ovf) echo build/ovf/obj/sdw_ovf_tb ;;
     *) echo "build/$1/obj/tb_$1" ;;
   esac
 }
 
+# Simulation logs, without the build logs
+test_logs() {
+  local copy=$1 spec=$2
+  case $spec in
+    top:*)
+      local name=${spec#top:}
+      echo "$copy/build/tb/logs/${name%%:*}.log"
+      ;;
+    *) find "$copy/$(test_folder "$spec")" -name '*.log' ! -name 'build.log' 2> /dev/null ;;
+  esac
+}
+
 # Prints one of: pass, killed, build-error, time-out, no-verdict; the
 # reason follows on the same line.
-run_test() {
-  local name=$1 copy=$2 log=$3 status=0
-  local script
-  script=$(test_script "$name")
+run_simulation() {
+  local spec=$1 copy=$2 log=$3 status=0
+  local script top_test="" top_events=""
+  script=$(test_script "$spec")
+  if [[ $spec == top:* ]]; then
+    top_test=${spec#top:}
+    if [[ $top_test == *:* ]]; then
+      top_events=${top_test#*:}
+      top_test=${top_test%%:*}
+    fi
+  fi
   if [[ ! -f $copy/$script ]]; then
     echo "no-verdict $script is missing"
     return
   fi
-  (cd "$copy" && timeout "$limit" bash "$script" < /dev/null > "$log" 2>&1) || status=$?
-  if [[ $status -eq 124 ]]; then
+  (
+    cd "$copy" || exit 1
+    if [[ -n $top_test ]]; then
+      export TESTS=$top_test
+      [[ -n $top_events ]] && export EXTRA_ARGS="+events=$top_events"
+    fi
+    timeout -k 30 "$limit" bash "$script" < /dev/null > "$log" 2>&1
+  ) || status=$?
+  if [[ $status -eq 124 || $status -eq 137 ]]; then
     echo "time-out after $limit s"
     return
   fi
-  if [[ ! -x $copy/$(test_binary "$name") ]]; then
-    echo "build-error $(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$name")"/build.log \
-      "$copy/$(test_folder "$name")"/logs/build.log "$log" 2>/dev/null | head -n 1 | cut -c1-160)"
+  if [[ ! -x $copy/$(test_binary "$spec") ]]; then
+    echo "build-error $(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$spec")"/build.log \
+      "$copy/$(test_folder "$spec")"/logs/build.log "$log" 2> /dev/null | head -n 1 | cut -c1-160)"
     return
   fi
   if [[ $status -eq 0 ]]; then
@@ -158,61 +239,118 @@ run_test() {
     return
   fi
   local hit
-  hit=$(find "$copy/$(test_folder "$name")" -name '*.log' ! -name 'build.log' -print0 |
-    xargs -0 grep -h -m1 -E "$evidence" 2>/dev/null | head -n 1 | cut -c1-160)
+  hit=$(test_logs "$copy" "$spec" | tr '\n' '\0' |
+    xargs -0 -r grep -h -m1 -E "$evidence" 2> /dev/null | head -n 1 | cut -c1-160)
   if [[ -n $hit ]]; then
     echo "killed $hit"
-  elif grep -q -E 'exit 124|timed out' "$log"; then
-    echo "time-out inside $script"
   else
     echo "no-verdict exit $status with no failure message"
   fi
 }
 
-baseline_job() {
-  local name=$1 copy=$work/baseline/copy
-  local verdict
-  verdict=$(run_test "$name" "$copy" "$work/baseline/$name.log")
-  if [[ $verdict == pass ]]; then
-    echo pass > "$work/baseline/$name.result.tmp"
-  else
-    echo "fails, ${verdict}" > "$work/baseline/$name.result.tmp"
+# The proof runs in a folder holding the unmutated copy as gold and the
+# mutated copy as gate. Prints proved, differs or undecided with the reason.
+run_proof() {
+  local spec=$1 gold=$2 gate=$3 log=$4 status=0
+  local name=${spec#eqy:}
+  local folder=$gate.eqy
+  local config=dv/formal/eqy/$name.eqy
+  if [[ ! -f $gold/$config ]]; then
+    echo "undecided $config is missing"
+    return
   fi
-  mv "$work/baseline/$name.result.tmp" "$work/baseline/$name.result"
+  if ! command -v eqy > /dev/null; then
+    echo "undecided eqy is not installed"
+    return
+  fi
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  ln -s "$gold" "$folder/gold"
+  ln -s "$gate" "$folder/gate"
+  (cd "$folder" && timeout -k 30 "$limit" eqy -j "$JOBS" -f -d proof "gold/$config" \
+    < /dev/null > "$log" 2>&1) || status=$?
+  if [[ $status -eq 124 || $status -eq 137 ]]; then
+    echo "undecided, time-out after $limit s"
+  elif [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
+    echo "proved $(grep -c 'Proved equivalence of partition' "$log") partitions"
+  elif grep -q 'partitions not equivalent' "$log"; then
+    echo "differs $(grep -m1 'partitions not equivalent' "$log" | sed 's/.*partition //' | cut -c1-120)"
+  else
+    echo "undecided, eqy exit $status $(grep -m1 -E 'ERROR|unknown|timeout' "$log" | cut -c1-120)"
+  fi
+}
+
+run_test() {
+  case $1 in
+    eqy:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
+    *) run_simulation "$@" ;;
+  esac
+}
+
+# -----------------------------------------------------------------------------
+# Jobs
+# -----------------------------------------------------------------------------
+# Each unmutated run has a copy of its own, so top-level runs of different
+# tests never share a build folder.
+baseline_job() {
+  local spec=$1 tag=${1//:/-}
+  local state=$work/baseline/$tag.result verdict
+  if [[ $spec == eqy:* ]]; then
+    # The gold design against itself must prove
+    verdict=$(run_proof "$spec" "$work/baseline/copy" "$work/baseline/$tag.copy" \
+      "$work/baseline/$tag.log")
+    case $verdict in
+      proved*) echo proved > "$state.tmp" ;;
+      *) echo "fails, $verdict" > "$state.tmp" ;;
+    esac
+  else
+    verdict=$(run_simulation "$spec" "$work/baseline/$tag.copy" "$work/baseline/$tag.log")
+    if [[ $verdict == pass ]]; then
+      echo pass > "$state.tmp"
+    else
+      echo "fails, $verdict" > "$state.tmp"
+    fi
+  fi
+  mv "$state.tmp" "$state"
 }
 
 baseline_passes() {
-  local state=$work/baseline/$1.result
+  local state=$work/baseline/${1//:/-}.result
   while [[ ! -f $state ]]; do sleep 5; done
-  [[ $(cat "$state") == pass ]]
+  [[ $(cat "$state") == pass || $(cat "$state") == proved ]]
 }
 
 # Runs the catching tests in order and stops at the first kill
 mutant_job() {
   local mutant=$1 tests=$2 copy=$work/$mutant
-  local outcome="" passed="" skipped="" verdict test
+  local outcome="" passed="" skipped="" verdict spec number
   make_copy "$copy"
-  if ! reason=$(apply_row "$mutant" "$copy"); then
-    printf 'does not apply, %s\n' "$reason" > "$work/$mutant.result"
+  if ! number=$(apply_row "$mutant" "$copy"); then
+    printf '%s\tnot run, %s\n' "-" "$number" > "$work/$mutant.result"
     return
   fi
-  for test in ${tests//,/ }; do
-    if ! baseline_passes "$test"; then
-      skipped="$skipped, $test not run as it fails unmutated"
+  for spec in ${tests//,/ }; do
+    verdict=$(run_test "$spec" "$copy" "$work/$mutant.${spec//:/-}.log")
+    if ! baseline_passes "$spec"; then
+      skipped="$skipped, $spec not counted as it fails unmutated"
       continue
     fi
-    verdict=$(run_test "$test" "$copy" "$work/$mutant.$test.log")
     case $verdict in
       killed*)
-        outcome="killed by $test${verdict#killed}"
+        outcome="killed by $spec${verdict#killed}"
         break
         ;;
-      pass) passed="$passed $test" ;;
+      proved*)
+        outcome="equivalent, proved by $spec (${verdict#proved })"
+        break
+        ;;
+      pass) passed="$passed $spec" ;;
+      differs*) passed="$passed $spec (${verdict#differs })" ;;
       build-error*)
         outcome="not run, build error${verdict#build-error}"
         break
         ;;
-      *) skipped="$skipped, $test $verdict" ;;
+      *) skipped="$skipped, $spec $verdict" ;;
     esac
   done
 
@@ -222,7 +360,7 @@ mutant_job() {
   elif [[ -z $outcome ]]; then
     outcome="not run${skipped}"
   fi
-  printf '%s\n' "$outcome" > "$work/$mutant.result"
+  printf '%s\t%s\n' "$number" "$outcome" > "$work/$mutant.result"
 }
 
 # -----------------------------------------------------------------------------
@@ -231,30 +369,35 @@ mutant_job() {
 mkdir -p "$work/baseline"
 rm -f "$work"/baseline/*.result "$work"/M*.result
 mapfile -t rows < <(list_rows)
-if [[ ${#rows[@]} -eq 0 ]]; then
-  echo "mutants: no rows selected"
-  echo "mutants: 0 killed, 0 survived, 1 not run"
-  exit 1
-fi
+[[ ${#rows[@]} -gt 0 ]] || fail_early "no rows selected"
 
 needed=()
 for row in "${rows[@]}"; do
   read -r _ _ _ _ tests <<< "$row"
-  for test in ${tests//,/ }; do
-    [[ " ${needed[*]} " == *" $test "* ]] || needed+=("$test")
+  for spec in ${tests//,/ }; do
+    [[ " ${needed[*]} " == *" $spec "* ]] || needed+=("$spec")
   done
 done
 
 make_copy "$work/baseline/copy"
+for spec in "${needed[@]}"; do
+  if [[ $spec == eqy:* ]]; then
+    make_copy "$work/baseline/${spec//:/-}.copy"
+  else
+    cp -a "$work/baseline/copy" "$work/baseline/${spec//:/-}.copy.tmp"
+    rm -rf "$work/baseline/${spec//:/-}.copy"
+    mv "$work/baseline/${spec//:/-}.copy.tmp" "$work/baseline/${spec//:/-}.copy"
+  fi
+done
 echo "mutants: ${#rows[@]} rows, unmutated runs of ${needed[*]}, $parallel at a time"
 
 wait_for_slot() {
   while (($(jobs -rp | wc -l) >= parallel)); do sleep 2; done
 }
 
-for test in "${needed[@]}"; do
+for spec in "${needed[@]}"; do
   wait_for_slot
-  baseline_job "$test" &
+  baseline_job "$spec" &
 done
 for row in "${rows[@]}"; do
   read -r mutant _ _ _ tests <<< "$row"
@@ -266,24 +409,35 @@ wait
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
-for test in "${needed[@]}"; do
-  echo "unmutated $test: $(cat "$work/baseline/$test.result")"
+for spec in "${needed[@]}"; do
+  echo "unmutated $spec: $(cat "$work/baseline/${spec//:/-}.result")"
 done
 
 killed=0
+equivalent=0
 survived=0
 not_run=0
 blocking=0
 waivers=0
 : > "$work/results.txt"
-for row in "${rows[@]}"; do
+mapfile -t ordered < <(printf '%s\n' "${rows[@]}" | sort)
+for row in "${ordered[@]}"; do
   read -r mutant unit in_ci waived tests <<< "$row"
-  result=$(cat "$work/$mutant.result" 2>/dev/null || echo "not run, no result")
-  printf '%s\t%s\n' "$mutant" "$result" >> "$work/results.txt"
+  result=$(cat "$work/$mutant.result" 2> /dev/null || printf '%s\t%s' "-" "not run, no result")
+  number=${result%%$'\t'*}
+  result=${result#*$'\t'}
+  printf '%s\t%s\t%s\n' "$mutant" "$number" "$result" >> "$work/results.txt"
   [[ $waived == waived ]] && waivers=$((waivers + 1))
   mark=""
   case $result in
     killed*) killed=$((killed + 1)) ;;
+    equivalent*)
+      equivalent=$((equivalent + 1))
+      if [[ $waived != waived ]]; then
+        mark=" (needs a waiver)"
+        [[ $in_ci == yes ]] && blocking=$((blocking + 1))
+      fi
+      ;;
     survived*)
       survived=$((survived + 1))
       if [[ $waived == waived ]]; then
@@ -297,11 +451,12 @@ for row in "${rows[@]}"; do
       [[ $in_ci == yes ]] && blocking=$((blocking + 1))
       ;;
   esac
-  printf '%-4s %-12s in CI %-3s  %s%s\n' "$mutant" "$unit" "$in_ci" "$result" "$mark"
+  printf '%-4s %-12s line %-4s in CI %-3s  %s%s\n' "$mutant" "$unit" "$number" "$in_ci" \
+    "$result" "$mark"
 done
 
 if ((waivers > max_waivers)); then
-  echo "mutants: $waivers survivors are waived, at most $max_waivers may be"
+  echo "mutants: $waivers rows are waived, at most $max_waivers may be"
   blocking=$((blocking + 1))
 fi
 if ((record)); then
@@ -309,5 +464,6 @@ if ((record)); then
   echo "mutants: results recorded in $table"
 fi
 
-echo "mutants: $killed killed, $survived survived, $not_run not run"
+echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $not_run not run" \
+  "in $((SECONDS - start_time)) s"
 ((blocking == 0))

@@ -897,6 +897,8 @@ module tb_levelpipe;
     end
   end
 
+  `include "dv/unit/levelpipe/levelpipe_find_cases.svh"
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -909,6 +911,8 @@ module tb_levelpipe;
     ordtab_sched_sel_book_s2 = '0;
 
     reset_all();
+    test_find_anchor_word(12, 1);
+    test_find_after_clear(13, 0);
     test_drain(3, 1, 500, 7);
     test_drain(4, 0, 500, 5);
     test_modify_stream(6, 1, 40, 500, 8);
