@@ -179,13 +179,11 @@ test_folder() {
   esac
 }
 
-test_binary() {
-  case $1 in
-    top:*) echo build/tb/obj/tb_top ;;
-    regs) echo build/regs/obj/Vtb_regs ;;
-    ovf) echo build/ovf/obj/sdw_ovf_tb ;;
-    *) echo "build/$1/obj/tb_$1" ;;
-  esac
+# The copy is fresh, so an executable in the object folder means the build
+# passed, whatever the test names its binary
+test_built() {
+  [[ -n $(find "$1/$(test_folder "$2")/obj" -maxdepth 1 -type f -perm -u+x 2> /dev/null |
+    head -n 1) ]]
 }
 
 # Simulation logs, without the build logs
@@ -229,7 +227,7 @@ run_simulation() {
     echo "time-out after $limit s"
     return
   fi
-  if [[ ! -x $copy/$(test_binary "$spec") ]]; then
+  if ! test_built "$copy" "$spec"; then
     echo "build-error $(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$spec")"/build.log \
       "$copy/$(test_folder "$spec")"/logs/build.log "$log" 2> /dev/null | head -n 1 | cut -c1-160)"
     return

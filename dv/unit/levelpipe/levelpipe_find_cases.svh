@@ -3,6 +3,40 @@
 // =============================================================================
 
 // ---------------------------------------------------------------------------
+// Searches per side
+// ---------------------------------------------------------------------------
+longint side_searches[NumBookSides];
+
+always @(posedge clk) begin
+  if (rst_n && find_valid) side_searches[find_side]++;
+end
+
+// A side whose levels all fit in the ladder has nothing below its horizon, so
+// once it is idle its refill must stop searching.
+task automatic check_side_quiet(int book, int side, int cycles);
+  int     bs;
+  longint before;
+
+  bs = 2 * book + side;
+  wait_idle(60);
+  if (model.level_total(bs) > LadderDepth) begin
+    failed++;
+    $display("ERROR cycle %0d: side %0d holds %0d levels, too many for the quiet check", cycle, bs,
+             model.level_total(bs));
+    return;
+  end
+  before = side_searches[bs];
+  repeat (cycles) @(posedge clk);
+  if (side_searches[bs] == before) begin
+    passed++;
+  end else begin
+    failed++;
+    $display("ERROR cycle %0d: side %0d holds %0d levels and searched %0d times while idle", cycle,
+             bs, model.level_total(bs), side_searches[bs] - before);
+  end
+endtask
+
+// ---------------------------------------------------------------------------
 // Levels only in the anchor word
 // ---------------------------------------------------------------------------
 // The side is anchored by a level in word 5, then filled with more levels
@@ -33,7 +67,7 @@ task automatic test_find_anchor_word(int book, int side);
     wait_for_room();
     gen_delete(book, side, key, 0);
   end
-  wait_idle(40);
+  check_side_quiet(book, side, 200);
 
   // Fresh levels at the deep end of the same word, after the deletes
   for (int i = 0; i < 6; i++) begin
@@ -45,7 +79,7 @@ task automatic test_find_anchor_word(int book, int side);
     wait_for_room();
     gen_delete(book, side, key, 0);
   end
-  wait_idle(40);
+  check_side_quiet(book, side, 200);
 
   gen_clear(book);
   wait_idle(40);
@@ -82,5 +116,5 @@ task automatic test_find_after_clear(int book, int side);
     wait_for_room();
     gen_delete(book, side, key, 0);
   end
-  wait_idle(40);
+  check_side_quiet(book, side, 200);
 endtask
