@@ -15,7 +15,7 @@ end
 // once it is idle its refill must stop searching.
 task automatic check_side_quiet(int book, int side, int cycles);
   int     bs;
-  longint before;
+  longint start_count;
 
   bs = 2 * book + side;
   wait_idle(60);
@@ -25,14 +25,14 @@ task automatic check_side_quiet(int book, int side, int cycles);
              model.level_total(bs));
     return;
   end
-  before = side_searches[bs];
+  start_count = side_searches[bs];
   repeat (cycles) @(posedge clk);
-  if (side_searches[bs] == before) begin
+  if (side_searches[bs] == start_count) begin
     passed++;
   end else begin
     failed++;
     $display("ERROR cycle %0d: side %0d holds %0d levels and searched %0d times while idle", cycle,
-             bs, model.level_total(bs), side_searches[bs] - before);
+             bs, model.level_total(bs), side_searches[bs] - start_count);
   end
 endtask
 
