@@ -85,8 +85,15 @@ synth:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
-.PHONY: mutants
+.PHONY: mutants mutants-proofs
 
 mutants:
 	@echo "mutants: scripts/mutants_run.sh (copies and logs in $(BUILD)/mutants)"
 	@scripts/mutants_run.sh
+
+# Equivalence proofs of the waived mutants, outside CI because they are not
+# yet decided
+mutants-proofs:
+	@echo "mutants: eqy proofs of M12 and M26 (logs in $(BUILD)/mutants)"
+	@scripts/mutants_run.sh --tests eqy:refill_tail_default M12
+	@scripts/mutants_run.sh --tests eqy:find_first_word M26

@@ -51,14 +51,16 @@ reasoning or by a probe. Each line gives the reason.
      - Coverage and formal proofs are not built, and ``make mutants`` is not
        run by ``.ci/run``.
      - The invariants of the requirements are asserted in simulation only.
-       All 30 mutants in ``dv/mutants`` have been run: 27 were killed and 3
-       survived. M12 (refill tail default) and M26 (find-next first-word
-       default) are believed equivalent by the reasoning in the mutant
-       table, which is not yet proved with eqy. M19 (find-next read gate)
-       is open and needs directed level-pipeline cases or a proof. Because
-       ``make mutants`` fails on these survivors, CI does not run it yet.
-       M01 is killed only by the top-level ``errors`` test, and the ingress
-       unit test needs per-event checks of the drop, stale and error fields.
+       Of the 30 mutants in ``dv/mutants``, M12 (refill tail default) and
+       M26 (find-next first-word default) survive and carry the two allowed
+       waivers, as equivalent by the reasoning in the mutant table. Their
+       eqy proofs (``make mutants-proofs``) are undecided. For M26 the valid,
+       tag and count outputs are proved and the key and exhausted outputs
+       are open, and the M12 proof has not reached its solver. M01 is killed
+       only by the top-level ``errors`` test, and the ingress unit test needs
+       per-event checks of the drop, stale and error fields. The
+       ``make mutants`` run has not been timed on an idle machine (see the
+       mutant table).
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
