@@ -12,18 +12,28 @@ parallel=${MUTANT_PARALLEL:-$((cores > 2 ? cores * 3 / 4 : 1))}
 limit=${MUTANT_TIMEOUT:-900}
 max_waivers=2
 record=0
+override=""
 selected=()
 
-for arg in "$@"; do
-  case $arg in
+while (($# > 0)); do
+  case $1 in
     --record) record=1 ;;
+    --tests)
+      override=${2:-}
+      shift
+      ;;
     -h | --help)
-      echo "usage: $0 [--record] [ID ...]"
+      echo "usage: $0 [--record] [--tests 'CHECK ...'] [ID ...]"
       exit 0
       ;;
-    *) selected+=("$arg") ;;
+    *) selected+=("$1") ;;
   esac
+  shift
 done
+if [[ -n $override && $record -eq 1 ]]; then
+  echo "mutants: --tests runs other checks than the table's, so it cannot --record"
+  exit 1
+fi
 
 # Settings shared by the unmutated and the mutated runs
 export JOBS=${MUTANT_TEST_JOBS:-2}
@@ -50,16 +60,17 @@ git -C "$root" rev-parse --verify -q HEAD > /dev/null || fail_early "$root is no
 # One line per row: id, unit, in CI, waived, tests. Rows whose first test is
 # slow come first, so the longest runs start at once.
 list_rows() {
-  python3 - "$table" "${selected[@]}" << 'EOF'
+  python3 - "$table" "$override" "${selected[@]}" << 'EOF'
 import csv, sys
-wanted = set(sys.argv[2:])
+override = sys.argv[2].split()
+wanted = set(sys.argv[3:])
 weight = {"top": 0, "ladder": 1, "eqy": 2, "levelpipe": 3}
 rows = []
 with open(sys.argv[1], newline="") as handle:
     for row in csv.DictReader(handle):
         if wanted and row["id"] not in wanted:
             continue
-        tests = row["tests"].split()
+        tests = override or row["tests"].split()
         first = tests[0].split(":")[0] if tests else ""
         in_ci = "yes" if row["in_ci"].strip().lower().startswith("yes") else "no"
         waived = "waived" if row["waiver"].strip() else "-"
