@@ -5,6 +5,7 @@ rtl/sva/sdw_fifo_sva.sv
 rtl/sva/sdw_ingress_sva.sv
 rtl/sva/sdw_ordtab_sva.sv
 rtl/sva/sdw_ladder_sva.sv
+rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_deep_sva.sv
 rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_ovf_sva.sv

@@ -20,8 +20,17 @@ declare -A seeds=(
   [burst]=7
   [reset]=8
   [fill]=9
+  [recovery]=10
+  [stash_recovery]=11
+  [clear_wait]=12
+  [clear_race]=13
+  [anchor_release]=14
+  [reset_edges]=15
+  [snapshot]=16
+  [many_clears]=17
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
+order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges snapshot"
 tests=${TESTS:-$order}
 
 cd "$root"

@@ -95,6 +95,9 @@ module tb_top;
   longint        last_progress_cycle = 0;
   longint        input_stalls = 0;
   bit            input_throttled = 1'b0;
+  bit            interleave_on = 1'b0;
+  bit            offer_in_reset = 1'b0;
+  bit            sink_hold = 1'b0;
   int            built_error_hits[NumErrors] = '{default: 0};
 
   // Pacing and backpressure draw from their own xorshift stream, so a run
@@ -166,6 +169,7 @@ module tb_top;
   endfunction
 
   function automatic bit fetch(output bit [BeatW-1:0] beat);
+    if (interleave_on) return interleave_fetch(beat);
     if (!drive_enable) return 1'b0;
     if (source == SourceDirected) begin
       if (directed.beats.size() == 0) return 1'b0;
@@ -183,6 +187,7 @@ module tb_top;
     bit [BeatW-1:0] beat;
     if (rst_n && s_axis_tvalid && s_axis_tready) begin
       scoreboard.accept(s_axis_tdata, cycle, events_accepted);
+      recovery_accept(s_axis_tdata);
       events_accepted++;
       last_progress_cycle = cycle;
       if (first_accept_cycle < 0) first_accept_cycle = cycle;
@@ -196,7 +201,7 @@ module tb_top;
     end
 
     if (reset_request) begin
-      s_axis_tvalid <= 1'b0;
+      s_axis_tvalid <= offer_in_reset;
       offer_active = 1'b0;
       idle_left    = 0;
     end else begin
@@ -225,7 +230,9 @@ module tb_top;
   int ready_percent = 100;
 
   always @(posedge clk) begin
-    if (sink_random) begin
+    if (sink_hold) begin
+      m_axis_tready <= 1'b0;
+    end else if (sink_random) begin
       if (cycle % 256 == 0) begin
         case (draw(4))
           0:       ready_percent = 10;
@@ -268,7 +275,7 @@ module tb_top;
         output_held  = 1'b0;
         if (m_axis_tlast || record_beats.size() > 2) begin
           if (!m_axis_tlast) fail($sformatf("record runs past 2 beats at cycle %0d", cycle));
-          scoreboard.record(record_beats, record_first_valid);
+          if (!recovery_output(record_beats)) scoreboard.record(record_beats, record_first_valid);
           record_beats.delete();
           last_progress_cycle = cycle;
         end
@@ -520,7 +527,9 @@ module tb_top;
   endtask
 
   function automatic void finish_test();
-    int failures = scoreboard.failures;
+    int failures;
+    fill_report();
+    failures = scoreboard.failures;
     $display("RESULT test=%s seed=%0d events=%0d records=%0d max_latency=%0d stalls=%0d failures=%0d %s",
              test_name, seed, events_accepted, scoreboard.records, scoreboard.max_latency,
              input_stalls, failures, failures == 0 ? "PASS" : "FAIL");
@@ -830,6 +839,8 @@ module tb_top;
     check_registers_against_model();
   endtask
 
+`include "tests_recovery.svh"
+
   // ---------------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------------
@@ -933,6 +944,19 @@ module tb_top;
         if (sdw_model_err_count(ErrStashFull) == 0 && sdw_model_live_orders() < MaxLiveOrders)
           fail($sformatf("fill reached only %0d live orders", sdw_model_live_orders()));
       end
+
+      "recovery":       recovery_test(events > 0 ? events : 300_000);
+      "stash_recovery": stash_recovery_test(events > 0 ? events : 200_000);
+      "many_clears": begin
+        run_generated(GenManyClears, events > 0 ? events : 150_000);
+        readback_books();
+        check_registers_against_model();
+      end
+      "clear_wait":     clear_wait_test();
+      "clear_race":     clear_race_test();
+      "anchor_release": anchor_release_test();
+      "reset_edges":    reset_edges_test();
+      "snapshot":       snapshot_test();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -8,6 +8,7 @@ rtl/sdw_sched.sv
 rtl/sdw_ladder_pass.sv
 rtl/sdw_ladder.sv
 rtl/sva/sdw_ladder_sva.sv
+rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_deep_sva.sv
 dv/unit/levelpipe/levelpipe_model.sv

@@ -437,7 +437,17 @@ bool solve_id(int book, int set0, int set1, bool use_half1, std::mt19937_64 &rng
 // -----------------------------------------------------------------------------
 // Stimulus and scoreboard
 // -----------------------------------------------------------------------------
-enum Action { kIdle = 0, kSend = 1, kReset = 2, kDone = 3, kArmRace = 4, kRaceWait = 5 };
+enum Action {
+  kIdle = 0,
+  kSend = 1,
+  kReset = 2,
+  kDone = 3,
+  kArmRace = 4,
+  kRaceWait = 5,
+  kMarkPass = 6,
+  kWaitPasses = 7,
+  kWaitEnd = 8
+};
 
 struct Item {
   Action action = kIdle;
@@ -446,7 +456,7 @@ struct Item {
   int target = 0;
 };
 
-enum Phase { kDirected, kCollide, kSameSet, kWrap, kRace, kRate, kRandom, kFill, kFinished };
+enum Phase { kDirected, kCollide, kSameSet, kWrap, kRace, kWrapRace, kRate, kRandom, kFill, kFinished };
 
 // Scrubber engine states as seen through the testbench
 enum HalfState { kHalfDone = 0, kHalfRead = 1, kHalfFresh = 2, kHalfHeld = 3 };
@@ -482,6 +492,7 @@ const char *phase_name(Phase p) {
     case kSameSet: return "same-set";
     case kWrap: return "wrap";
     case kRace: return "race";
+    case kWrapRace: return "race-wrap";
     case kRate: return "rate";
     case kRandom: return "random";
     case kFill: return "fill";
@@ -511,6 +522,19 @@ class Bench {
         script_.pop_front();
         arm_race(arm.half);
         continue;
+      }
+      if (front.action == kMarkPass) {
+        pass_mark_ = passes_total_;
+        script_.pop_front();
+        continue;
+      }
+      if (front.action == kWaitPasses || front.action == kWaitEnd) {
+        int step = pass_wait(front);
+        if (step == kRaceGo) {
+          script_.pop_front();
+          continue;
+        }
+        return idle_slot();
       }
       if (front.action == kRaceWait) {
         int step = race_wait(front);
@@ -712,12 +736,21 @@ class Bench {
       }
       passes_total_++;
       passes_seen_ = v.passes;
+      if (edge_send_ >= 0) {
+        const int64_t gap = v.cycle - edge_send_;
+        if (gap >= 0 && gap < 16) {
+          edge_hist_[gap / 2]++;
+        } else {
+          edge_far_++;
+        }
+        edge_send_ = -1;
+      }
       last_pass_cycle_ = v.cycle;
       pass_events_ = 0;
       pass_idle_ = 0;
     }
     for (int h = 0; h < 2; h++) {
-      if (v.cancel[h] && !view_.cancel[h]) cancels_[phase_ == kRace ? 1 : 0]++;
+      if (v.cancel[h] && !view_.cancel[h]) cancels_[phase_ == kRace ? 1 : (phase_ == kWrapRace ? 2 : 0)]++;
     }
 
     // The block is registered, so it follows the previous cycle's state
@@ -821,6 +854,11 @@ class Bench {
     report_pass("rate, every event writes", rate_stats_[1]);
     if (waits_ == 0) fail(-1, "no clear was ever blocked");
     if (cancels_[1] < kRaceRounds) fail(-1, "a directed race round did not cancel its scrub write");
+    std::printf("ordtab: race-wrap scrub writes cancelled %d in %d rounds\n", cancels_[2], kWrapRaceRounds);
+    std::printf("ordtab: pass-start sweep, cycles from the set write's event to the pass count:");
+    for (int i = 0; i < 8; i++) std::printf(" %d:%d", 2 * i, edge_hist_[i]);
+    std::printf(" more:%d\n", edge_far_);
+    if (cancels_[2] < kWrapRaceRounds) fail(-1, "a race-wrap round did not cancel its scrub write");
     if (idle_stats_.count == 0) fail(-1, "no idle pass was measured");
     for (int mix = 0; mix < 2; mix++) {
       if (rate_stats_[mix].count < 2) fail(-1, "fewer than two passes completed at full rate");
@@ -931,6 +969,11 @@ class Bench {
         build_race();
         return true;
       case kRace:
+        phase_ = kWrapRace;
+        reset();
+        build_wrap_race();
+        return true;
+      case kWrapRace:
         phase_ = kRate;
         reset();
         rate_mix_ = 0;
@@ -1280,10 +1323,15 @@ class Bench {
                           (view_.state[h] == kHalfHeld && !view_.cancel[h]))) {
       race_waited_ = 0;
       race_probe_ = true;
+      race_half_ = h;
+      race_target_ = wait.target;
       return kRaceGo;
     }
     if (distance > 8 && distance > kSets - 16) {
-      fail(view_.cycle, "scrubber passed the race target before the probe");
+      char text[160];
+      std::snprintf(text, sizeof(text), "scrubber passed the race target %d before the probe (pointer %d, state %d)",
+                    wait.target, view_.pointer[h], view_.state[h]);
+      fail(view_.cycle, text);
       race_waited_ = 0;
       return kRaceGo;
     }
@@ -1295,6 +1343,107 @@ class Bench {
   }
 
   Event race_dummy() { return make(kDelete, 15, rng_(), 0, 0, 0); }
+
+  // ---------------------------------------------------------------------------
+  // Scrub race followed by an epoch wrap
+  // ---------------------------------------------------------------------------
+  // Book 11 leaves dead ways in a target set and the set before it, and the
+  // next pass starts with its new epoch. A probe add of book 13 then cancels
+  // the scrub write of the target set. Once that pass completes, book 11 is
+  // cleared 15 times back to the old epoch, well before the following pass
+  // reaches the target set. The event write must have dropped the dead way,
+  // so the old IDs are unknown and can be added again.
+  //
+  // The pass-start sweep then writes a set of book 12 near the end of a pass
+  // and clears the book at once, at several distances from the pass start
+  // and for the first sets of half 0. The write is formed before the clear,
+  // and must not leave a live way once the book's epoch comes round again.
+  void build_wrap_race() {
+    send(kDelete, 15, rng_(), 0, 0, 0);
+    idle(2);
+    for (int round = 0; round < kWrapRaceRounds; round++) build_wrap_round(round);
+    static const int kDistances[] = {0, 1, 2, 3, 4, 6, 8, 12};
+    for (int set = 0; set < 3; set++) {
+      for (int k : kDistances) build_edge_round(set, k);
+    }
+    idle(4);
+  }
+
+  void push_action(Action action, int half, int target) {
+    Item item;
+    item.action = action;
+    item.half = half;
+    item.target = target;
+    script_.push_back(item);
+  }
+
+  void build_wrap_round(int round) {
+    constexpr int kVictim = 11;
+    const int target = 300 + 64 * round;
+    const uint64_t victim = race_id(kVictim, 0, target, static_cast<int>(pick(kSets)));
+    const uint64_t before = race_id(kVictim, 0, target - 1, static_cast<int>(pick(kSets)));
+    const uint64_t probe = race_id(13, 0, target, static_cast<int>(pick(kSets)));
+    send(kAdd, kVictim, victim, 0, 500, 5);
+    send(kAdd, kVictim, before, 1, 501, 6);
+    send(kClear, kVictim, 0, 0, 0, 0);
+    push_action(kMarkPass, 0, 0);
+    push_action(kWaitPasses, 0, 1);
+    push_action(kRaceWait, 0, target);
+    script_.back().half = 0;
+    send(kAdd, 13, probe, 1, 502, 7);
+    script_.push_back(Item());
+    script_.back().action = kSend;
+    script_.back().ev = race_dummy();
+    idle(1);
+    push_action(kWaitPasses, 0, 2);
+    for (int i = 0; i < 15; i++) send(kClear, kVictim, 0, 0, 0, 0);
+    send(kAdd, kVictim, victim, 1, 510, 8);
+    send(kAdd, kVictim, before, 0, 511, 9);
+    send(kDelete, kVictim, victim, 0, 0, 0);
+    send(kDelete, kVictim, before, 0, 0, 0);
+    send(kDelete, 13, probe, 0, 0, 0);
+    idle(4);
+  }
+
+  void build_edge_round(int set, int distance) {
+    constexpr int kVictim = 12;
+    const uint64_t id = race_id(kVictim, 0, set, 4096 + static_cast<int>(pick(kSets / 2)));
+    push_action(kMarkPass, 0, 0);
+    push_action(kWaitPasses, 0, 1);
+    send(kAdd, kVictim, id, 0, 600, 3);
+    push_action(kWaitEnd, 0, distance);
+    send(kModify, kVictim, id, 0, 600, 4);
+    send(kClear, kVictim, 0, 0, 0, 0);
+    for (int i = 0; i < 15; i++) send(kClear, kVictim, 0, 0, 0, 0);
+    send(kAdd, kVictim, id, 1, 601, 5);
+    send(kDelete, kVictim, id, 0, 0, 0);
+    idle(2);
+  }
+
+  // Pass-count waits and the wait for the end of a pass in half 0
+  int pass_wait(const Item &wait) {
+    if (++pass_waited_ > 4 * kIdlePassMax) {
+      char text[160];
+      std::snprintf(text, sizeof(text), "scrubber pass never came round (wait %d for %d, passes %d from %d, pointer %d)",
+                    wait.action, wait.target, passes_total_, pass_mark_, view_.pointer[0]);
+      fail(view_.cycle, text);
+      pass_waited_ = 0;
+      return kRaceGo;
+    }
+    if (wait.action == kWaitPasses) {
+      if (passes_total_ >= pass_mark_ + wait.target) {
+        pass_waited_ = 0;
+        return kRaceGo;
+      }
+      return kRaceIdle;
+    }
+    if (view_.pointer[0] >= kSets - 1 - wait.target) {
+      pass_waited_ = 0;
+      edge_send_ = view_.cycle;
+      return kRaceGo;
+    }
+    return kRaceIdle;
+  }
 
   // ---------------------------------------------------------------------------
   // Full rate
@@ -1531,6 +1680,7 @@ class Bench {
   // Scrubber
   static constexpr int kRateEvents = 120000;
   static constexpr int kRaceRounds = 8;
+  static constexpr int kWrapRaceRounds = 6;
   ScrubView view_;
   int oldest_[kBooks] = {};
   int pass_start_[kBooks] = {};
@@ -1545,7 +1695,12 @@ class Bench {
   int64_t block_cycles_ = 0;
   int waits_ = 0;
   int block_errors_ = 0;
-  int cancels_[2] = {};
+  int cancels_[3] = {};
+  int pass_mark_ = 0;
+  int64_t pass_waited_ = 0;
+  int64_t edge_send_ = -1;
+  int edge_hist_[8] = {};
+  int edge_far_ = 0;
   int race_dummies_ = 0;
   bool aborted_ = false;
   bool race_probe_ = false;

@@ -14,7 +14,7 @@ rm -rf "$build/obj"
 mkdir -p "$build"
 verilator --binary --timing --assert -Wno-fatal \
   --x-assign unique --x-initial unique \
-  -j "$(nproc)" -O3 -CFLAGS -O2 \
+  -j "${JOBS:-$(nproc)}" -O3 -CFLAGS -O2 \
   --top-module tb_ordtab -f dv/unit/ordtab/files.f \
   --Mdir "$build/obj" -o tb_ordtab > "$build/build.log" 2>&1 || {
   tail -n 40 "$build/build.log"
