@@ -103,7 +103,27 @@ reset            8     Mixed flow, reset asserted mid-cycle with  Paced, all che
 fill             9     Fill flow until 32,768 live orders         Paced, 32,768 orders reached
                                                                   unless the model predicts
                                                                   ERR_STASH_FULL
+recovery         10    300,000 events of the recovery flow, then  Paced, latency limit, at least
+                       a readback of every book                   20 clears
+stash_recovery   11    Recovery flow on books 0 to 13 with an     Paced, latency limit. Book 14
+                       exhausted stash on book 14 and a gap on    raises ERR_STASH_FULL, both
+                       book 15, each cleared and replayed under   books recover, readback
+                       traffic, then a readback
+many_clears      17    150,000 events with 40 clears and          Paced, latency limit
+                       replays of book 1, then a readback
+clear_wait       12    Sixteen clears of book 3 within one        Section 3.4
+                       scrubber pass
+clear_race       13    Clears right behind deletes, executes and  Paced, latency limit, no
+                       modifies that start refills, 24 cases      stale book, readback
+anchor_release   14    Sides emptied at full rate, then an add    Paced, latency limit, no
+                       5,000 ticks away, 16 cases                 error in the model
+reset_edges      15    Resets with the output stalled, during     Section 3.5
+                       initialization and during a clear wait
+snapshot         16    Walks of every book after mixed traffic    Section 3.6
+                       and through the 500-level drain
 ===============  ====  =========================================  ==============================
+
+Every test also measures the refill time of section 3.7.
 
 Directed Corner Cases
 ---------------------
@@ -168,6 +188,114 @@ COUNTER_CLEAR           Every counter reads 0, and none changes while byte 0
                         has no strobe
 ======================  =======================================================
 
+Recovery Cases
+--------------
+
+The readback that ends the recovery tests deletes every live order of every
+book, books interleaved, one event every 2 cycles. Each delete's record names
+the level it changes, so every level of every book is compared with the model
+without a snapshot. The testbench keeps its own copy of the live orders from
+the records the model accepts.
+
+In ``stash_recovery`` the generator is held to books 0 to 13 and the directed
+events of books 14 and 15 are released into its stream at fixed event counts.
+Book 14 adds 25 orders on one pair of sets, which fill both sets and the
+stash, and book 15 skips two sequence numbers. Both books are cleared and
+replayed while the other books keep their own recovery flow. Any other book
+that the shared stash makes stale is checked against the model like the rest.
+
+The ``clear_race`` cases build 40 lone-order levels on one side of a book, so
+the ladder and its reserve are full and levels lie below them. A delete, an
+execute, a modify to below the ladder, or three deletes then start refills,
+and the clear follows after 0, 1 or 2 events of the other side. New orders on
+the cleared book must show only themselves. The ``anchor_release`` cases build
+36 levels and delete them best first (or the two deepest first), one per
+slot, then add 5,000 ticks away from the old touch after 0 to 3 events of the
+other side. The model has released the anchor, so the add must be accepted.
+
+Clear Wait
+----------
+
+The ``clear_wait`` test adds six orders to book 3 at epoch 0 and clears the
+book 15 times with orders of every epoch, all within the first scrubber pass.
+Its 16th clear must wait. The criteria are given in the table below.
+
+=====================================  ==========================================
+Check                                  Pass criterion
+=====================================  ==========================================
+Wait                                   ``s_axis_tready`` low for at least 1,000
+                                       cycles in a row with a beat offered, and
+                                       at most one beat accepted behind the clear
+Status                                 STATUS.CLEAR_WAIT reads 1 during the wait
+                                       and 0 after it, SCRUB_STATUS advances
+Length                                 At most two passes (32,774 cycles)
+No stale order                         The epoch-0 IDs are added, modified and
+                                       deleted again as the model expects
+State                                  Records exact, then a readback
+=====================================  ==========================================
+
+Latency and the stall check are off from the waiting clear to the end of its
+wait, because the clear holds the input by design.
+
+Reset Cases
+-----------
+
+The ``reset_edges`` test runs the resets in the table below. After each
+release an APB write to IRQ_ENABLE starts in the first cycle, is read back,
+and is followed by a read of every mapped register, all while the order table
+initializes. Every register must read its reset value, and STATUS must read 0.
+The common initialization checks then apply, and traffic from a new seed must
+match the model.
+
+=====================================  ==========================================
+Reset                                  Condition
+=====================================  ==========================================
+Mid-traffic                            Output stalled for 400 cycles so input is
+                                       held off, an APB write to IRQ_ENABLE in
+                                       its access phase, a beat offered during
+                                       the whole reset
+During initialization                  3,000 cycles after release, INIT_DONE 0
+During a clear wait                    Book 3 at its 16th clear with
+                                       CLEAR_WAIT read as 1
+=====================================  ==========================================
+
+Snapshots
+---------
+
+The ``snapshot`` test feeds every output record, event and snapshot records
+alike, to the model's consumer book from reset. After 20,000 mixed events it
+walks every book through SNAP_CTRL and checks, for each, that SNAP_STATUS
+shows the walk busy, that SNAP_END arrives, that its level counts equal the
+model's, and that the consumer book equals the model. Four walks then run
+under live traffic, and every book is walked again once the traffic stops.
+A start while busy must set ERR_SNAP_BUSY, count once in CNT_ERR[11] and send
+no second walk. CNT_SNAPSHOT must count the walks. The drain flow is then
+walked after every 250 events, and at least one walk must see 450 levels or
+more on the drained side.
+
+Refill Time
+-----------
+
+Every test measures how quickly a ladder shows its levels again. The monitor
+matches each event and clear pass of the ladder (``ladder_sched_result_s4``)
+to the event's model level counts, in book order, and reads the status of
+every book side (``ladder_sched_status``) in every cycle. After an applied
+event, a side whose visible levels, min(count, 32), fall short of min(32,
+the model's level count) is in deficit until they are reached again, counted
+in cycles from the event's pass. A later event of that side lowers the goal
+when it removes levels. The maximum is printed separately for deletes and
+executes, for price-changing modifies and for other events. A delete or
+execute that takes more than 8 cycles fails the test.
+
+The monitor also fails a test when a side holds more levels than the model,
+when a side that reports holding every level holds a different number, or
+when a pass cannot be matched to an event. Books are left out from the event
+that makes them stale until their next clear. The checker
+``sdw_ladder_status_sva`` adds, from the ladder ports alone, that only a pass
+of a book side or a clear of its book changes its status, that an event pass
+moves the count by at most one, an append by zero to two, and that a clear
+leaves zero.
+
 Running
 =======
 
@@ -190,14 +318,14 @@ Not Covered
 
 The cases below are not checked by these tests.
 
-* Snapshots, anchor sliding and the overflow store are not built, so
-  ERR_OVF_FULL, ERR_SNAP_BUSY and the limit move of 1,500 ticks are not
-  tested. The epoch scrubber and a seventeenth clear are tested by the
-  ``ordtab`` and ``ingress`` unit tests, not at the top level.
+* Anchor sliding and the overflow store are not built, so ERR_OVF_FULL, a
+  full overflow store under traffic, a side that slides to its first overflow
+  level and a clear racing a slide are not tested. The ``snapshot`` test is
+  written but fails until the walk is built.
 * CNT_REFILL depends on the implementation and is not compared. IRQ_ENABLE
-  and IRQ_STATUS are checked only by the register rules of section 3.3.
-* Level contents below the ladder are seen only through records, because
-  there is no snapshot to read them.
+  and IRQ_STATUS are checked only by the register rules of section 3.2.
+* Level contents below the ladder are seen only through records and the
+  readback of the recovery tests, because there is no snapshot to read them.
 
 Planned Tests
 =============

@@ -1347,17 +1347,15 @@ class Bench {
   // ---------------------------------------------------------------------------
   // Scrub race followed by an epoch wrap
   // ---------------------------------------------------------------------------
-  // Book 11 leaves dead ways in a target set and the set before it, and the
-  // next pass starts with its new epoch. A probe add of book 13 then cancels
-  // the scrub write of the target set. Once that pass completes, book 11 is
-  // cleared 15 times back to the old epoch, well before the following pass
-  // reaches the target set. The event write must have dropped the dead way,
-  // so the old IDs are unknown and can be added again.
+  // A probe add cancels the scrub write of a set that holds a victim's dead
+  // way, in the first pass to start after the victim's clear. The victim then
+  // wraps its epoch before the next pass reaches the set, so the event write
+  // itself must have dropped the way. Each round has its own victim, because a
+  // book that has just wrapped would make the next round's clear wait.
   //
-  // The pass-start sweep then writes a set of book 12 near the end of a pass
-  // and clears the book at once, at several distances from the pass start
-  // and for the first sets of half 0. The write is formed before the clear,
-  // and must not leave a live way once the book's epoch comes round again.
+  // The pass-start sweep writes a set of book 12 just before a pass ends and
+  // clears the book at once, for the first sets of half 0 at several
+  // distances from the end. The old order must be unknown after the wrap.
   void build_wrap_race() {
     send(kDelete, 15, rng_(), 0, 0, 0);
     idle(2);
@@ -1378,13 +1376,16 @@ class Bench {
   }
 
   void build_wrap_round(int round) {
-    constexpr int kVictim = 11;
+    const int kVictim = round;
     const int target = 300 + 64 * round;
     const uint64_t victim = race_id(kVictim, 0, target, static_cast<int>(pick(kSets)));
     const uint64_t before = race_id(kVictim, 0, target - 1, static_cast<int>(pick(kSets)));
     const uint64_t probe = race_id(13, 0, target, static_cast<int>(pick(kSets)));
+    push_action(kMarkPass, 0, 0);
+    push_action(kWaitPasses, 0, 1);
     send(kAdd, kVictim, victim, 0, 500, 5);
     send(kAdd, kVictim, before, 1, 501, 6);
+    push_action(kWaitEnd, 0, 64);
     send(kClear, kVictim, 0, 0, 0, 0);
     push_action(kMarkPass, 0, 0);
     push_action(kWaitPasses, 0, 1);
@@ -1437,9 +1438,9 @@ class Bench {
       }
       return kRaceIdle;
     }
-    if (view_.pointer[0] >= kSets - 1 - wait.target) {
+    if (view_.pointer[0] >= kSets - 2 - wait.target) {
       pass_waited_ = 0;
-      edge_send_ = view_.cycle;
+      if (phase_ == kWrapRace && wait.target < 64) edge_send_ = view_.cycle;
       return kRaceGo;
     }
     return kRaceIdle;
