@@ -28,10 +28,13 @@ declare -A seeds=(
   [reset_edges]=15
   [snapshot]=16
   [many_clears]=17
+  [sliding_cases]=18
+  [ovf_recovery]=19
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
-# snapshot runs only when named in TESTS, because the snapshot walk is not built
+# snapshot, sliding_cases and ovf_recovery run only when named in TESTS,
+# because the snapshot walk and anchor sliding are not built
 tests=${TESTS:-$order}
 
 cd "$root"

@@ -947,16 +947,14 @@ module tb_top;
 
       "recovery":       recovery_test(events > 0 ? events : 300_000);
       "stash_recovery": stash_recovery_test(events > 0 ? events : 200_000);
-      "many_clears": begin
-        run_generated(GenManyClears, events > 0 ? events : 150_000);
-        readback_books();
-        check_registers_against_model();
-      end
+      "many_clears":    many_clears_test(events > 0 ? events : 150_000);
       "clear_wait":     clear_wait_test();
       "clear_race":     clear_race_test();
       "anchor_release": anchor_release_test();
       "reset_edges":    reset_edges_test();
       "snapshot":       snapshot_test();
+      "sliding_cases":  sliding_cases_test();
+      "ovf_recovery":   ovf_recovery_test(events > 0 ? events : 100_000);
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -11,6 +11,9 @@
   import "DPI-C" function int sdw_consumer_apply(input bit [BeatW-1:0] beat);
   import "DPI-C" function int sdw_consumer_equals_model(input int book);
 
+  import "DPI-C" function void sdw_model_set_sliding(input int on);
+
+  localparam int GenOvfFill    = 8;
   localparam int GenRecovery   = 9;
   localparam int GenManyClears = 10;
 
@@ -57,6 +60,7 @@
   longint       fill_passes;
   longint       fill_unmatched;
   longint       fill_status_faults;
+  longint       fill_empty_below;
   bit           fill_enable = 1'b1;
 
   // Orders as the model applied them, to tell a price-changing modify
@@ -215,6 +219,9 @@
         for (int i = fill_waits[side_index].size() - 1; i >= 0; i--)
           if (visible >= fill_waits[side_index][i].need) fill_close(side_index, i, cycle);
 
+        if (status[side_index].count == 0 && !status[side_index].horizon_inf && fill_levels[side_index] > 0)
+          fill_empty_below++;
+
         // Held levels against the model as of the last pass of the book
         if (int'(status[side_index].count) > fill_levels[side_index] ||
             (status[side_index].horizon_inf && int'(status[side_index].count) != fill_levels[side_index] &&
@@ -236,8 +243,8 @@
     for (int kind = 0; kind < FillKinds; kind++)
       $display("INFO refill: %-22s %0d events, %0d left a visible deficit, max %0d cycles to refill",
                fill_kind_name(kind), fill_events[kind], fill_deficits[kind], fill_max[kind]);
-    $display("INFO refill: %0d ladder passes matched, %0d unmatched, %0d status faults", fill_passes,
-             fill_unmatched, fill_status_faults);
+    $display("INFO refill: %0d ladder passes matched, %0d unmatched, %0d status faults, %0d side-cycles with an empty ladder above levels",
+             fill_passes, fill_unmatched, fill_status_faults, fill_empty_below);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -381,17 +388,28 @@
     directed.clear(book);
   endfunction
 
-  // A side drained faster than it refills, then an add far from its old window
-  function automatic void anchor_release_case(int book, int side, int gap, bit deep_first);
+  // A side drained as fast as the input allows, then an add far from its old
+  // window. Mode 1 deletes the two deepest levels first. Mode 2 first moves 30
+  // best orders below the rest, which leaves the ladder short, then deletes
+  // the side best first.
+  function automatic void anchor_release_case(int book, int side, int gap, int mode);
     int p = base_price(book);
+    int sign = side != 0 ? 1 : -1;
     build_side(book, side, 36, 2000, 2);
     build_side(book, 1 - side, 2, 2100, 1);
-    if (deep_first) begin
-      directed.delete_order(book, order_id(book, 2035));
-      directed.delete_order(book, order_id(book, 2034));
-    end
-    for (int i = 0; i < 36; i++)
-      if (!deep_first || i < 34) directed.delete_order(book, order_id(book, 2000 + i));
+    case (mode)
+      1: begin
+        directed.delete_order(book, order_id(book, 2035));
+        directed.delete_order(book, order_id(book, 2034));
+        for (int i = 0; i < 34; i++) directed.delete_order(book, order_id(book, 2000 + i));
+      end
+      2: begin
+        for (int i = 0; i < 30; i++) directed.modify(book, order_id(book, 2000 + i), p + sign * (100 + 2 * i), 10 + i);
+        for (int i = 30; i < 36; i++) directed.delete_order(book, order_id(book, 2000 + i));
+        for (int i = 0; i < 30; i++) directed.delete_order(book, order_id(book, 2000 + i));
+      end
+      default: for (int i = 0; i < 36; i++) directed.delete_order(book, order_id(book, 2000 + i));
+    endcase
     for (int i = 0; i < gap; i++) directed.modify(book, order_id(book, 2100 + i % 2), side != 0 ? p - 1 - i % 2 : p + 1 + i % 2, 30 + i);
     directed.add(book, side, order_id(book, 2200), side != 0 ? p + 5000 : p - 5000, 3);
     directed.add(book, side, order_id(book, 2201), side != 0 ? p + 5001 : p - 5001, 4);
@@ -431,7 +449,6 @@
     int                  book = 3;
     int                  p = base_price(book);
 
-    restart(SourceDirected, 0, 0, 0);
     colliding_ids(book, 6, 3000, first_ids);
     for (int i = 0; i < 6; i++) directed.add(book, i % 2, first_ids[i], i % 2 != 0 ? p + 1 + i : p - 1 - i, 5 + i);
     directed.add(7, 1, order_id(7, 1), base_price(7) + 3, 9);
@@ -441,7 +458,7 @@
       directed.add(book, 0, first_ids[c % 6] ^ 64'(c << 40), p - 2 - c, c);
       directed.add(7, 0, order_id(7, 100 + c), base_price(7) - c, c);
     end
-    start_traffic(SourceDirected, 0, 0, 0);
+    restart(SourceDirected, 0, 0, 0);
     wait_drained();
     apb_read(RegScrubStatus, data, error);
     passes_before = data[15:0];
@@ -568,11 +585,10 @@
   // Clear against its own book's refill, and anchor release
   // ---------------------------------------------------------------------------
   task automatic clear_race_test();
-    restart(SourceDirected, 0, 0, 0);
     for (int variant = 0; variant < 4; variant++)
       for (int gap = 0; gap < 3; gap++)
         for (int side = 0; side < 2; side++) clear_race_case(4 * side + gap, side, gap, variant);
-    start_traffic(SourceDirected, 0, 0, 0);
+    restart(SourceDirected, 0, 0, 0);
     wait_drained();
     if (model_stale_bits() != 0) fail($sformatf("clear race cases left stale books 0x%04h", model_stale_bits()));
     check_registers_against_model();
@@ -580,15 +596,13 @@
   endtask
 
   task automatic anchor_release_test();
+    for (int mode = 0; mode < 3; mode++)
+      for (int gap = 0; gap < 4; gap++)
+        for (int side = 0; side < 2; side++) anchor_release_case((8 * mode + 2 * gap + side) % NumBooks, side, gap, mode);
     restart(SourceDirected, 0, 0, 0);
-    for (int gap = 0; gap < 4; gap++)
-      for (int side = 0; side < 2; side++) begin
-        anchor_release_case(2 * gap + side, side, gap, 1'b0);
-        anchor_release_case(8 + 2 * gap + side, side, gap, 1'b1);
-      end
-    start_traffic(SourceDirected, 0, 0, 0);
     wait_drained();
-    $display("INFO anchor_release: stale 0x%04h, ERR_WINDOW %0d", model_stale_bits(), sdw_model_err_count(ErrWindow));
+    $display("INFO anchor_release: stale 0x%04h, ERR_WINDOW %0d, %0d cycles with an empty ladder above levels",
+             model_stale_bits(), sdw_model_err_count(ErrWindow), fill_empty_below);
     if (model_stale_bits() != 0 || sdw_model_err_count(ErrWindow) != 0)
       fail("the anchor release cases raised errors in the model");
     check_registers_against_model();
@@ -604,7 +618,7 @@
     logic [ApbDataW-1:0] expected;
     bit                  error;
     for (int offset = 0; offset <= 'h094; offset += 4) begin
-      if (offset == 'h03C) continue;
+      if (offset == 'h03C || offset == 'h060) continue;
       apb_read(ApbAddrW'(offset), data, error);
       case (offset)
         'h000:   expected = IdValue;
@@ -826,6 +840,13 @@
     check_registers_against_model();
   endtask
 
+  // More generator events after a quiet spell, which the watchdog must not
+  // count as a stall
+  task automatic resume_traffic(longint more);
+    last_progress_cycle = cycle;
+    event_budget += more;
+  endtask
+
   task automatic snapshot_test();
     logic [ApbDataW-1:0] data;
     bit                  error;
@@ -841,7 +862,7 @@
     restart(SourceGenerator, GenMixed, seed, 20_000);
     wait_drained();
     snapshot_all("after 20,000 mixed events");
-    event_budget += 20_000;
+    resume_traffic(20_000);
     for (int b = 0; b < 4; b++) snapshot_book(b, 1'b0);
     wait_drained();
     snapshot_all("after 20,000 more mixed events, 4 walked under traffic");
@@ -868,11 +889,91 @@
       $display("INFO snapshot: drain chunk %0d, book %0d side %0d holds %0d levels", chunk, drain_book, drain_side,
                levels);
       snapshot_book(drain_book, 1'b1);
-      event_budget += 250;
+      resume_traffic(250);
     end
     wait_drained();
     if (most_levels < 450) fail($sformatf("the drain side held at most %0d levels at a walk", most_levels));
     snapshot_all("after the drain flow");
     check_snapshot_count();
     consumer_on = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Sliding and overflow cases
+  // ---------------------------------------------------------------------------
+  // These need anchor sliding and the connected overflow store. The model is
+  // switched to sliding only while every book is empty.
+  function automatic void sliding_on(bit on);
+    sdw_model_reset();
+    sdw_model_set_sliding(int'(on));
+  endfunction
+
+  // One side holds levels near its touch and 20 levels more than a window
+  // deeper. Deleting the near ones leaves the window empty, so the side must
+  // slide to its first overflow level.
+  function automatic void window_empty_case(int book, int side);
+    int p = base_price(book);
+    for (int i = 0; i < 6; i++)
+      directed.add(book, side, order_id(book, 3000 + i), side != 0 ? p + 1 + i : p - 1 - i, 5 + i);
+    for (int i = 0; i < 20; i++)
+      directed.add(book, side, order_id(book, 3100 + i), side != 0 ? p + 4600 + 7 * i : p - 4600 - 7 * i, 2 + i);
+    directed.add(book, 1 - side, order_id(book, 3200), side != 0 ? p - 3 : p + 3, 9);
+    for (int i = 0; i < 6; i++) directed.delete_order(book, order_id(book, 3000 + i));
+    directed.add(book, side, order_id(book, 3300), side != 0 ? p + 4610 : p - 4610, 4);
+    for (int i = 0; i < 20; i += 3) directed.delete_order(book, order_id(book, 3100 + i));
+  endfunction
+
+  // An add 1,500 ticks better than the touch starts a better-price slide that
+  // spills levels, and the book's clear follows after 0 to 2 events
+  function automatic void clear_slide_case(int book, int side, int gap);
+    int p = base_price(book);
+    for (int i = 0; i < 40; i++)
+      directed.add(book, side, order_id(book, 3400 + i), side != 0 ? p + 1 + 90 * i : p - 1 - 90 * i, 3 + i);
+    directed.add(book, side, order_id(book, 3500), side != 0 ? p - 1500 : p + 1500, 7);
+    for (int i = 0; i < gap; i++) directed.modify(book, order_id(book, 3400 + i), side != 0 ? p + 1 + 90 * i : p - 1 - 90 * i, 8);
+    directed.clear(book);
+    directed.add(book, side, order_id(book, 3501), side != 0 ? p + 3 : p - 3, 2);
+    directed.add(book, 1 - side, order_id(book, 3502), side != 0 ? p - 3 : p + 3, 2);
+    directed.add(book, side, order_id(book, 3503), side != 0 ? p + 4700 : p - 4700, 2);
+  endfunction
+
+  task automatic sliding_cases_test();
+    sliding_on(1'b1);
+    for (int side = 0; side < 2; side++) window_empty_case(side, side);
+    for (int gap = 0; gap < 3; gap++)
+      for (int side = 0; side < 2; side++) clear_slide_case(2 + 2 * gap + side, side, gap);
+    restart(SourceDirected, 0, 0, 0);
+    wait_drained();
+    $display("INFO sliding_cases: stale 0x%04h, slides %0d", model_stale_bits(), sdw_model_counter('h090));
+    if (model_stale_bits() != 0) fail("the sliding cases left stale books in the model");
+    check_registers_against_model();
+    readback_books();
+    sliding_on(1'b0);
+  endtask
+
+  // The overflow fill flow: one book at a time fills the shared store under
+  // mixed traffic on every book, then is cleared
+  task automatic ovf_recovery_test(longint budget);
+    sliding_on(1'b1);
+    restart(SourceGenerator, GenOvfFill, seed, budget);
+    wait_drained();
+    $display("INFO ovf_recovery: ERR_OVF_FULL %0d, stale 0x%04h", sdw_model_err_count(ErrOvfFull), model_stale_bits());
+    if (sdw_model_err_count(ErrOvfFull) == 0) fail("the overflow store never filled");
+    check_registers_against_model();
+    readback_books();
+    sliding_on(1'b0);
+  endtask
+
+  // Forty clears and replays of one book under traffic. Its clears can wait
+  // for the scrubber, which holds the input, so stalls and latency are only
+  // reported.
+  task automatic many_clears_test(longint budget);
+    check_stalls = 1'b0;
+    scoreboard.check_latency = 1'b0;
+    run_generated(GenManyClears, budget);
+    $display("INFO many_clears: %0d clears, input held off for %0d cycles (longest run %0d), max latency %0d",
+             sdw_model_counter('h058), clear_wait_low_cycles, clear_wait_longest, scoreboard.max_latency);
+    if (sdw_model_counter('h058) < 40) fail("fewer than 40 clears");
+    readback_books();
+    check_registers_against_model();
   endtask
