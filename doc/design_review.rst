@@ -44,14 +44,16 @@ and the case is in the test plan.
      - Two reserve entries, find-next returning two keys from two leaf
        replicas, refills that fetch at most one level read per frame, and
        ladder-resident ops that write the store without reading it.
-     - ``drain`` top-level test
+     - ``drain`` top-level test, refill time measured in every top-level
+       test
    * - R4
      - A scrub write dropped for an event write still counts toward a pass,
        so an old epoch comes back after a wrap.
      - High
      - Every set write invalidates stale-epoch ways. A lost scrub write is
        retried before the pointer moves.
-     - ``ordtab`` unit test, scrub-write race rounds
+     - ``ordtab`` unit test, scrub-write race rounds and race rounds
+       followed by an epoch wrap
    * - R5
      - A slide toward better prices delays later records of its book past 10
        cycles.
@@ -70,7 +72,7 @@ and the case is in the test plan.
      - A refill issued before a clear appends a pre-clear level after it.
      - High
      - A clear cancels its book's refills in flight and queued.
-     - ``errors`` and ``corners`` top-level tests
+     - ``clear_race``, ``errors`` and ``corners`` top-level tests
    * - R8
      - Scrubber bandwidth and the wait of a wrapping clear were not budgeted.
      - Medium
@@ -153,4 +155,5 @@ and the case is in the test plan.
      - High
      - The start epochs are taken one cycle after the previous pass
        completes, and scrub reads begin two cycles after that.
-     - No directed test yet (known issue)
+     - ``ordtab`` unit test, pass-start sweep (limited, see the known
+       issues)

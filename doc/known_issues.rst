@@ -74,14 +74,24 @@ reasoning or by a probe. Each line gives the reason.
        refills took more than 8 cycles (at most 20), because each modify takes
        the spare store read. The ladder stayed at 24 levels or more and every
        record was exact. Level 32 itself is always refilled
-       at once from the reserve in these runs.
+       at once from the reserve in these runs. At the top level the refill
+       monitor of every test found the same pattern: in ``modify_stream``
+       18,925 of 18,991 price-changing modifies left fewer than 32 visible
+       levels while the side held 48, and the longest such stretch lasted
+       3,679 cycles. The requirement's 8-cycle figure covers deletes and
+       executes only, and those met it (at most 7 cycles in
+       ``modify_stream``, 3 in ``drain``, never short elsewhere).
    * - K8
      - Anchor release can lag behind the side becoming empty.
      - When a side's last level lies below an empty ladder, the anchor is
        released only when the next refill finds nothing. An event of that
        side in the gap is checked against the old anchor and could be
-       dropped with ERR_WINDOW where the model would accept it. No test has
-       hit this case.
+       dropped with ERR_WINDOW where the model would accept it. The
+       ``anchor_release`` test (24 cases of sides emptied at full rate, then
+       an add 5,000 ticks away) passes, but its refill monitor shows that no
+       case reached an empty ladder above remaining levels, so the lag itself
+       has not been hit. No flow found so far drains a ladder faster than its
+       refills.
    * - K9
      - Order-table entries of events behind an ERR_WINDOW event.
      - Events of the same book already past the order table when the window
@@ -89,8 +99,16 @@ reasoning or by a probe. Each line gives the reason.
        them out. The book is stale, so this shows only as stash occupancy
        until the book is cleared.
    * - K10
-     - Scrubber pass-start hazard (review finding S7) has no directed test.
-     - The fix is in place and is exercised only by random traffic.
+     - The scrubber pass-start hazard (review finding S7) is tested by a
+       sweep whose sensitivity is limited.
+     - The ``ordtab`` unit test writes a set of book 12 in one of the first
+       three sets of half 0 and clears the book 0 to 14 cycles before a pass
+       completes, in 24 rounds, then wraps the book's epoch and adds the old
+       ID again, which the model accepts. A way left behind the pass would
+       sit in a set that the next pass reads in its first few cycles, which
+       is usually before the wrapping clear is released, so the sweep would
+       miss most such faults. The start-epoch timing itself is internal and
+       not checked.
    * - K11
      - Unit reference models of the order table, ladder, overflow store and
        registers were written by the units' designers.
@@ -109,3 +127,27 @@ reasoning or by a probe. Each line gives the reason.
      - In this design no event waits once started, so there is nothing to
        buffer. A buffer is needed once anchor sliding can hold an event's
        store part.
+   * - K15
+     - The ``snapshot`` top-level test fails.
+     - It is written from the specification's Snapshot Walk section and
+       fails because the walk is not built: no SNAP_BEGIN or SNAP_END is
+       sent and SNAP_STATUS stays 0. ``dv/tb/run.sh`` runs it only when it
+       is named in ``TESTS``.
+   * - K16
+     - The ``sliding_cases`` and ``ovf_recovery`` top-level tests fail.
+     - They need anchor sliding and the overflow store (a side whose window
+       empties while the overflow store holds its levels, a clear right
+       behind a better-price slide, and the overflow fill flow with
+       ERR_OVF_FULL under traffic). Until sliding is built the block raises
+       ERR_WINDOW where the model slides. They run only when named in
+       ``TESTS``.
+   * - K17
+     - A book cleared often under full-rate traffic holds the input.
+     - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input
+       was held off for 13,309 cycles and a record waited 9,908 cycles,
+       because a clear waits while its book has been cleared 15 times since
+       the start of the last completed pass, and a pass takes 25,000 to
+       54,000 cycles at the full rate. This follows the specification's
+       Epoch Reuse section, but a feed that recovers one book that often
+       cannot keep ``s_axis_tready`` high. The test reports stalls and
+       latency and does not check them.

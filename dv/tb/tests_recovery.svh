@@ -61,6 +61,8 @@
   longint       fill_unmatched;
   longint       fill_status_faults;
   longint       fill_empty_below;
+  longint       fill_clear_races;
+  ladder_status_t [NumBookSides-1:0] fill_status_q;
   bit           fill_enable = 1'b1;
 
   // Orders as the model applied them, to tell a price-changing modify
@@ -173,6 +175,7 @@
 
     if (!rst_n) begin
       fill_reset();
+      fill_status_q = '0;
     end else begin
       result = dut.ladder_sched_result_s4;
       status = dut.ladder_sched_status;
@@ -193,7 +196,12 @@
               fail($sformatf("ladder pass kind %0d of book %0d at cycle %0d does not match event %0d",
                              result.kind, result.book, cycle, entry.index));
           end
-          if (entry.clear) fill_frozen[result.book] = 1'b0;
+          if (entry.clear) begin
+            fill_frozen[result.book] = 1'b0;
+            for (int side = 0; side < 2; side++)
+              if (fill_status_q[2*result.book+side].count < LadderDepth && !fill_status_q[2*result.book+side].horizon_inf)
+                fill_clear_races++;
+          end
           if (entry.stale) begin
             fill_frozen[result.book] = 1'b1;
             fill_waits[2*result.book].delete();
@@ -233,6 +241,7 @@
                            status[side_index].horizon_inf, cycle, fill_levels[side_index]));
         end
       end
+      fill_status_q = status;
     end
   end
 
@@ -590,6 +599,8 @@
         for (int side = 0; side < 2; side++) clear_race_case(4 * side + gap, side, gap, variant);
     restart(SourceDirected, 0, 0, 0);
     wait_drained();
+    $display("INFO clear_race: %0d clears met a side with a refill due", fill_clear_races);
+    if (fill_clear_races < 6) fail("fewer than 6 clears met a side with a refill due");
     if (model_stale_bits() != 0) fail($sformatf("clear race cases left stale books 0x%04h", model_stale_bits()));
     check_registers_against_model();
     readback_books();

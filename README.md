@@ -69,6 +69,7 @@ compared bit for bit with the C reference model.
 | Latency of a back-to-back input burst                | at most 10 cycles | 10 cycles                    |
 | Offered beats held off at one event per 2 cycles     | none              | none                         |
 | Cycles with an empty ladder while the side has levels, 500-level drain | none | none (`levelpipe` unit test) |
+| Level 32 shown again after a delete or execute, every top-level test | at most 8 cycles | at most 7 cycles (`modify_stream`) |
 | Modify stream, one per 2 cycles, latency             | at most 10 cycles | 8 cycles                     |
 | Orders placed without a stash overflow               | 32,768            | 32,768                       |
 | Scrubber pass at full event rate                     | none stated       | 25,320 to 54,444 cycles      |
