@@ -131,16 +131,16 @@ reasoning or by a probe. Each line gives the reason.
      - The ``snapshot`` top-level test fails.
      - It is written from the specification's Snapshot Walk section and
        fails because the walk is not built: no SNAP_BEGIN or SNAP_END is
-       sent and SNAP_STATUS stays 0. ``dv/tb/run.sh`` runs it only when it
-       is named in ``TESTS``.
+       sent and SNAP_STATUS stays 0. It is listed in
+       ``dv/tb/known_failures``, so it is reported without failing the run.
    * - K16
      - The ``sliding_cases`` and ``ovf_recovery`` top-level tests fail.
      - They need anchor sliding and the overflow store (a side whose window
        empties while the overflow store holds its levels, a clear right
        behind a better-price slide, and the overflow fill flow with
        ERR_OVF_FULL under traffic). Until sliding is built the block raises
-       ERR_WINDOW where the model slides. They run only when named in
-       ``TESTS``.
+       ERR_WINDOW where the model slides. They are listed in
+       ``dv/tb/known_failures``.
    * - K17
      - A book cleared often under full-rate traffic holds the input.
      - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input

@@ -121,6 +121,11 @@ reset_edges      15    Resets with the output stalled, during     Section 3.5
                        initialization and during a clear wait
 snapshot         16    Walks of every book after mixed traffic    Section 3.6
                        and through the 500-level drain
+sliding_cases    18    Sides whose window empties while overflow  Paced, latency limit, no
+                       holds their levels, and clears right       stale book, readback
+                       behind better-price slides, sliding on
+ovf_recovery     19    100,000 events of the overflow fill flow,  Paced, latency limit,
+                       sliding on, then a readback                ERR_OVF_FULL raised
 ===============  ====  =========================================  ==============================
 
 Every test also measures the refill time of section 3.7.

@@ -33,8 +33,7 @@ declare -A seeds=(
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
-# snapshot, sliding_cases and ovf_recovery run only when named in TESTS,
-# because the snapshot walk and anchor sliding are not built
+order+=" snapshot sliding_cases ovf_recovery"
 tests=${TESTS:-$order}
 
 cd "$root"
