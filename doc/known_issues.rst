@@ -19,23 +19,13 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - A slide that has levels to move stops every book, and events accepted
-       meanwhile lose the 10-cycle bound.
-     - Until ingress holds the beats of one book, the move engine stops every
-       event start through the ingress room signal and runs once no event is
-       in flight. The per-book block is an output of the scheduler but is not
-       connected. A slide with nothing to move keeps the bound. The move
-       engine handles one level in about 4 cycles after a wait of about 12
-       cycles, so a slide of 4 levels ends about 30 cycles after its trigger
-       against the requirements' 24.
+     - Anchor sliding is not built.
+     - A key outside its side's 4,096-key window drops the event with
+       ERR_WINDOW and makes the book stale, as the specification's Window
+       section states. The guard band has no effect.
    * - K2
-     - Refills do not search the overflow store.
-     - A refill that finds the window exhausted while the side still has
-       overflow levels keeps the horizon and searches again. A ladder that
-       empties while its side has levels only in the overflow store shows the
-       side empty, and no slide starts because the ladder has no top. The
-       ladder then no longer equals the best levels of both stores. No test
-       run here reached this state.
+     - The overflow store is built and unit-tested but not connected.
+     - It is used only by anchor sliding. ERR_OVF_FULL and OVF_LEVEL read 0.
    * - K3
      - The snapshot walk is not built.
      - SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0. The snapshot records
@@ -47,11 +37,8 @@ reasoning or by a probe. Each line gives the reason.
        the whole block needs over 10 GB. Units were synthesized one at a time
        with the same configuration through the flow's ``synth-report``
        target, as ``syn/README.rst`` describes. Worst setup slack at the slow
-       corner: egress +479 ps, regs +181 ps, ordtab +478 ps and ingress
-       +19 ps once nets driving the RAM macros were buffered. The ladder,
-       since its pass result was registered, was synthesized only with 2 of
-       its 16 books: +1,068 ps from flop to flop and +169 ps from the pass
-       request ports, which carry the 40% port delay in a unit run. The
+       corner: ladder +130 ps, egress +479 ps, regs +181 ps, ordtab +478 ps
+       and ingress +19 ps once nets driving the RAM macros were buffered. The
        deep store misses by 1,531 ps in the find-next stage from the leaf read
        to the key registers, where a serial first-bit scan followed the read
        mux. That scan has since been replaced by a log-depth prefix count and
@@ -64,16 +51,14 @@ reasoning or by a probe. Each line gives the reason.
      - Coverage and formal proofs are not built, and ``make mutants`` is not
        run by ``.ci/run``.
      - The invariants of the requirements are asserted in simulation only.
-       Of the 30 mutants in ``dv/mutants``, M12 (refill tail default) and
-       M26 (find-next first-word default) survive and carry the two allowed
-       waivers, as equivalent by the reasoning in the mutant table. Their
-       eqy proofs (``make mutants-proofs``) are undecided. For M26 the valid,
-       tag and count outputs are proved and the key and exhausted outputs
-       are open, and the M12 proof has not reached its solver. M01 is killed
-       only by the top-level ``errors`` test, and the ingress unit test needs
-       per-event checks of the drop, stale and error fields. The
-       ``make mutants`` run has not been timed on an idle machine (see the
-       mutant table).
+       All 30 mutants in ``dv/mutants`` have been run: 27 were killed and 3
+       survived. M12 (refill tail default) and M26 (find-next first-word
+       default) are believed equivalent by the reasoning in the mutant
+       table, which is not yet proved with eqy. M19 (find-next read gate)
+       is open and needs directed level-pipeline cases or a proof. Because
+       ``make mutants`` fails on these survivors, CI does not run it yet.
+       M01 is killed only by the top-level ``errors`` test, and the ingress
+       unit test needs per-event checks of the drop, stale and error fields.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
@@ -89,24 +74,41 @@ reasoning or by a probe. Each line gives the reason.
        refills took more than 8 cycles (at most 20), because each modify takes
        the spare store read. The ladder stayed at 24 levels or more and every
        record was exact. Level 32 itself is always refilled
-       at once from the reserve in these runs.
+       at once from the reserve in these runs. At the top level the refill
+       monitor of every test found the same pattern: in ``modify_stream``
+       18,925 of 18,991 price-changing modifies left fewer than 32 visible
+       levels while the side held 48, and the longest such stretch lasted
+       3,679 cycles. The requirement's 8-cycle figure covers deletes and
+       executes only, and those met it (at most 7 cycles in
+       ``modify_stream``, 3 in ``drain``, never short elsewhere).
    * - K8
-     - OVF_LEVEL and CNT_SLIDE read 0, and the snapshot walk's scheduler
-       ports are tied off.
-     - The scheduler drives ``sched_regs_slide`` and ``sched_regs_slide_side``
-       and the overflow store drives its occupancy and high water, but the
-       register block has no ports for them yet. The snapshot clients of the
-       scheduler are tied to 0 in ``sdw_top`` until the walk is built.
+     - Anchor release can lag behind the side becoming empty.
+     - When a side's last level lies below an empty ladder, the anchor is
+       released only when the next refill finds nothing. An event of that
+       side in the gap is checked against the old anchor and could be
+       dropped with ERR_WINDOW where the model would accept it. The
+       ``anchor_release`` test (24 cases of sides emptied at full rate, then
+       an add 5,000 ticks away) passes, but its refill monitor shows that no
+       case reached an empty ladder above remaining levels, so the lag itself
+       has not been hit. No flow found so far drains a ladder faster than its
+       refills.
    * - K9
-     - Order-table entries of events behind an event that finds the
-       overflow store full.
-     - Events of the same book already past the order table still write
-       their table entries, while the model leaves them out. The book is
-       stale, so this shows only as stash occupancy until the book is
-       cleared.
+     - Order-table entries of events behind an ERR_WINDOW event.
+     - Events of the same book already past the order table when the window
+       check fails still write their table entries, while the model leaves
+       them out. The book is stale, so this shows only as stash occupancy
+       until the book is cleared.
    * - K10
-     - Scrubber pass-start hazard (review finding S7) has no directed test.
-     - The fix is in place and is exercised only by random traffic.
+     - The scrubber pass-start hazard (review finding S7) is tested by a
+       sweep whose sensitivity is limited.
+     - The ``ordtab`` unit test writes a set of book 12 in one of the first
+       three sets of half 0 and clears the book 0 to 14 cycles before a pass
+       completes, in 24 rounds, then wraps the book's epoch and adds the old
+       ID again, which the model accepts. A way left behind the pass would
+       sit in a set that the next pass reads in its first few cycles, which
+       is usually before the wrapping clear is released, so the sweep would
+       miss most such faults. The start-epoch timing itself is internal and
+       not checked.
    * - K11
      - Unit reference models of the order table, ladder, overflow store and
        registers were written by the units' designers.
@@ -117,38 +119,35 @@ reasoning or by a probe. Each line gives the reason.
      - The order count field is 16 bits.
    * - K13
      - Review cases S1 and S2 (the ladder draining during a slide, and a
-       short-lived level during a slide) are not tested at the top level.
-     - The level pipeline unit test runs slides under random traffic and two
-       directed spreads of 60 levels, but no top-level test aims at these
-       cases.
+       short-lived level during a slide) are not tested.
+     - Their rules are in the specification. They need anchor sliding.
    * - K14
-     - Books overtake one another only behind a parked record.
-     - No event waits once started. A record is parked only when its event
-       starts a better slide while the overflow store has fewer than 64 free
-       entries.
+     - The scheduler holds no event buffer, so books never overtake one
+       another.
+     - In this design no event waits once started, so there is nothing to
+       buffer. A buffer is needed once anchor sliding can hold an event's
+       store part.
    * - K15
-     - A level lost by a spill is reported with the next record of the book
-       when the store had 64 or more free entries at the trigger.
-     - The trigger's own record has then already left. Events of the book
-       already in flight behind the trigger are applied, although the model
-       treats them as events of a stale book, so their records can differ.
+     - The ``snapshot`` top-level test fails.
+     - It is written from the specification's Snapshot Walk section and
+       fails because the walk is not built: no SNAP_BEGIN or SNAP_END is
+       sent and SNAP_STATUS stays 0. It is listed in
+       ``dv/tb/known_failures``, so it is reported without failing the run.
    * - K16
-     - A modify with both changes deeper than the window that wraps a
-       quantity or finds the overflow store full does not drop the book's
-       next event if that event starts two cycles later.
-     - The second change's result returns in S+6, after the next event's
-       ladder pass in S+3 has committed.
+     - The ``sliding_cases`` and ``ovf_recovery`` top-level tests fail.
+     - They need anchor sliding and the overflow store (a side whose window
+       empties while the overflow store holds its levels, a clear right
+       behind a better-price slide, and the overflow fill flow with
+       ERR_OVF_FULL under traffic). Until sliding is built the block raises
+       ERR_WINDOW where the model slides. They are listed in
+       ``dv/tb/known_failures``.
    * - K17
-     - A slide started by an append pass always takes the move engine.
-     - Only event passes carry the change checks of the fast path. An append
-       changes the top only when the ladder was empty.
-   * - K18
-     - The new scheduler paths have not been synthesized.
-     - The longest new paths are the S+5 anchor release, which starts at the
-       level store read, the S+6 fast path test with its 33-bit subtracts, and
-       the overflow op valid, which depends on the event's commit.
-   * - K19
-     - The top-level ``errors`` test lists ERR_OVF_FULL as built, but its
-       traffic does not fill the overflow store.
-     - The test needs a case that fills the 256 entries. Until then the row
-       is reported as never raised.
+     - A book cleared often under full-rate traffic holds the input.
+     - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input
+       was held off for 13,309 cycles and a record waited 9,908 cycles,
+       because a clear waits while its book has been cleared 15 times since
+       the start of the last completed pass, and a pass takes 25,000 to
+       54,000 cycles at the full rate. This follows the specification's
+       Epoch Reuse section, but a feed that recovers one book that often
+       cannot keep ``s_axis_tready`` high. The test reports stalls and
+       latency and does not check them.
