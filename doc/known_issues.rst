@@ -19,15 +19,14 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - A slide that has levels to move stops every book, and events accepted
-       meanwhile lose the 10-cycle bound.
-     - Until ingress holds the beats of one book, the move engine stops every
-       event start through the ingress room signal and runs once no event is
-       in flight. The per-book block is an output of the scheduler but is not
-       connected. A slide with nothing to move keeps the bound. The move
-       engine handles one level in about 4 cycles after a wait of about 12
-       cycles, so a slide of 4 levels ends about 30 cycles after its trigger
-       against the requirements' 24.
+     - Events of a book whose slide moves levels lose the 10-cycle bound.
+     - The book is blocked while the move engine works on it, and its beats
+       wait in the ingress hold buffer. Events of other books keep their
+       bound. A slide with nothing to move keeps the bound for every event.
+       In the level pipeline unit test (``make test``, seeds 1 to 3) an engine
+       slide that moved at most 4 levels took up to 36 cycles from its S+6
+       decision to the anchor switch, against the requirements' 24 cycles
+       from the trigger. A spill of about 40 levels took 394 cycles.
    * - K2
      - Refills do not search the overflow store.
      - A refill that finds the window exhausted while the side still has
@@ -86,12 +85,11 @@ reasoning or by a probe. Each line gives the reason.
        record was exact. Level 32 itself is always refilled
        at once from the reserve in these runs.
    * - K8
-     - OVF_LEVEL and CNT_SLIDE read 0, and the snapshot walk's scheduler
-       ports are tied off.
-     - The scheduler drives ``sched_regs_slide`` and ``sched_regs_slide_side``
-       and the overflow store drives its occupancy and high water, but the
-       register block has no ports for them yet. The snapshot clients of the
-       scheduler are tied to 0 in ``sdw_top`` until the walk is built.
+     - The snapshot walk's scheduler ports are tied off.
+     - The scheduler's find-next, level read, overflow find, anchor, busy and
+       block ports for the walk are tied to 0 or left open in ``sdw_top``
+       until the walk in egress drives them, and so is the walk's busy and
+       done input of the register block.
    * - K9
      - Order-table entries of events behind an event that finds the
        overflow store full.

@@ -159,12 +159,15 @@ Held writes         No held write of the side was drained in the last two
 Engine              The move engine has no work
 ==================  =========================================================
 
-The move engine takes every other slide, one side at a time. While it has
-work, every event start is stopped through the ingress room signal, refill
-searches and held writes pause, and the records of the sliding books wait in
-the park buffer. The engine waits until no event is between its start and its
-record, kills the side's refill contexts, and plans the slide again from the
-side's current top. A better slide lists the leaving levels by find-next
+The move engine takes every other slide, one side at a time. A book with a
+slide waiting for the engine or running in it is blocked through
+``sched_ingress_block``, so ingress starts none of its events while other
+books flow. The engine waits until no event of the book is between its start
+and its record, kills the side's refill contexts and stops that side's
+searches and every held write, and plans the slide again from the side's
+current top. It uses the store, find-next and the overflow store only in
+cycles that events of other books leave, and its searches go ahead of
+refill searches. A better slide lists the leaving levels by find-next
 against the old anchor, reads each one and inserts it into the overflow store,
 shallowest first, then clears the summary bits of the leaving words. When an
 insert finds the store full, the shallowest level spilled by this slide is
@@ -182,3 +185,9 @@ book that already has one parked joins the buffer behind it, and the buffer
 sends its head once the book has no slide pending, in a cycle that no direct
 record uses. When a lost level finds no parked record, the next record of
 the book carries the error.
+
+A book is also blocked while one of its sides has fewer than 4 ladder levels,
+an unfinished refill and more levels than its ladder and overflow store hold
+together. Those levels lie in the level store, so the refill can always fetch
+them. The block keeps a drain through levels that a slide has just restored
+from outrunning the refill.

@@ -94,7 +94,6 @@ module sdw_sched
     output logic                           sched_egress_valid_s6,
     output event_done_t                    sched_egress_done_s6,
     output stale_req_t                     sched_ingress_stale,
-    output logic                           sched_ingress_stall,
     output logic                           sched_regs_refill,
     output logic                           sched_regs_slide,
     output book_side_t                     sched_regs_slide_side,
@@ -1046,7 +1045,9 @@ module sdw_sched
   // Slides
   // ---------------------------------------------------------------------------
   logic       [             6:0] start_history_q;
-  logic                          pipe_empty;
+  logic       [    NumBooks-1:0] book_active;
+  logic       [    NumBooks-1:0] slide_block;
+  logic       [    NumBooks-1:0] ladder_low;
   logic                          slide_find_valid;
   book_side_t                    slide_find_side;
   key_t                          slide_find_key;
@@ -1055,7 +1056,6 @@ module sdw_sched
   book_side_t                    slide_read_side;
   key_t                          slide_read_key;
   logic       [NumBookSides-1:0] slide_busy;
-  logic                          slide_stall;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1069,7 +1069,6 @@ module sdw_sched
     end
   end
 
-  assign pipe_empty = (start_history_q == '0) && !ingress_sched_start_s0 && !valid_s6;
 
   sdw_sched_slide u_slide (
       .clk                         (clk),
@@ -1088,13 +1087,13 @@ module sdw_sched
       .sched_slide_ovf_empty       (~ovf_nonempty),
       .sched_slide_ovf_occupancy   (ovf_sched_occupancy),
       .sched_slide_drain_recent    (drain_recent),
-      .sched_slide_pipe_empty      (pipe_empty),
+      .sched_slide_book_active     (book_active),
       .slide_sched_park_s5         (park_s5),
       .slide_sched_book_hold       (book_hold),
       .slide_sched_switch_valid    (switch_valid),
       .slide_sched_switch_side     (switch_side),
       .slide_sched_switch_key      (switch_key),
-      .slide_sched_stall           (slide_stall),
+      .slide_sched_block           (slide_block),
       .slide_sched_refill_pause    (refill_pause),
       .slide_sched_side_moving     (side_moving),
       .slide_sched_kill_valid      (refill_kill_valid),
@@ -1112,6 +1111,7 @@ module sdw_sched
       .slide_sched_read_valid      (slide_read_valid),
       .slide_sched_read_side       (slide_read_side),
       .slide_sched_read_key        (slide_read_key),
+      .sched_slide_read_ready      (deep_sched_read_grant),
       .sched_slide_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
       .sched_slide_read_qty_r1     (deep_sched_read_qty_r1),
       .sched_slide_read_count_r1   (deep_sched_read_count_r1),
@@ -1136,10 +1136,38 @@ module sdw_sched
   );
 
   // Held writes wait while the engine moves levels
-  assign drain_enable            = !(|side_moving);
-  assign sched_ingress_stall     = slide_stall;
-  assign sched_snap_side_busy    = slide_busy | held_busy;
-  assign sched_ingress_block     = snap_sched_block;
+  assign drain_enable         = !(|side_moving);
+  assign sched_snap_side_busy = slide_busy | held_busy;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_ingress_block <= '0;
+    end else begin
+      sched_ingress_block <= snap_sched_block | slide_block | ladder_low;
+    end
+  end
+
+  // A book whose ladder runs low while levels wait in the level store starts
+  // no event until the refill catches up, so that the events already in
+  // flight still find a level. A slide stops the refill of its side, and a
+  // drain through levels that come back from the overflow store can outrun
+  // it. Levels that may sit only in the overflow store do not count, because
+  // the refill cannot fetch them and the block would never end.
+  localparam int unsigned LadderLow = 4;
+
+  logic [NumBookSides-1:0] side_low;
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      side_low[s] = !ladder_sched_status[s].horizon_inf &&
+                    (ladder_sched_status[s].count < ladder_count_t'(LadderLow)) &&
+                    (total_q[s] > (level_total_t'(ladder_sched_status[s].count) +
+                                   level_total_t'(ovf_levels_q[s])));
+    end
+    for (int b = 0; b < NumBooks; b++) begin
+      ladder_low[b] = side_low[book_side(book_t'(b), SideBid)] ||
+          side_low[book_side(book_t'(b), SideAsk)];
+    end
+  end
   assign sched_snap_anchor_valid = anchor_valid_q;
   assign sched_snap_anchor_key   = anchor_key_q;
 
@@ -1155,6 +1183,10 @@ module sdw_sched
 
   always_comb begin
     for (int b = 0; b < NumBooks; b++) begin
+      book_active[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
+      for (int k = 0; k < 7; k++) begin
+        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_active[b] = 1'b1;
+      end
       sched_snap_book_busy[b] = book_parked[b] || sched_snap_side_busy[
           book_side(book_t'(b), SideBid)] || sched_snap_side_busy[book_side(book_t'(b), SideAsk)] ||
           (ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b)));

@@ -26,7 +26,7 @@ module sdw_sched_slide
     input logic       [NumBookSides-1:0] sched_slide_ovf_empty,
     input logic       [       OvfIdxW:0] sched_slide_ovf_occupancy,
     input logic       [NumBookSides-1:0] sched_slide_drain_recent,
-    input logic                          sched_slide_pipe_empty,
+    input logic       [    NumBooks-1:0] sched_slide_book_active,
 
     // Records
     output logic                slide_sched_park_s5,
@@ -38,7 +38,7 @@ module sdw_sched_slide
     output key_t       slide_sched_switch_key,
 
     // Flow
-    output logic                          slide_sched_stall,
+    output logic       [    NumBooks-1:0] slide_sched_block,
     output logic                          slide_sched_refill_pause,
     output logic       [NumBookSides-1:0] slide_sched_side_moving,
     output logic                          slide_sched_kill_valid,
@@ -60,6 +60,7 @@ module sdw_sched_slide
     output logic       slide_sched_read_valid,
     output book_side_t slide_sched_read_side,
     output key_t       slide_sched_read_key,
+    input  logic       sched_slide_read_ready,
     input  logic       sched_slide_read_valid_r1,
     input  qty_t       sched_slide_read_qty_r1,
     input  count_t     sched_slide_read_count_r1,
@@ -242,15 +243,18 @@ module sdw_sched_slide
 
   assign slide_sched_park_s5 = trigger_s5 && cand_event_s5 && better_s5 && ovf_tight_q;
 
+  // Sides waiting for the move engine
+  logic       [NumBookSides-1:0] pending_q;
+
   // ---------------------------------------------------------------------------
   // Fast path test, S+6
   // ---------------------------------------------------------------------------
-  logic       trigger_s6;
-  logic       event_trigger_s6;
-  book_side_t side_s6;
-  logic       better_s6;
-  key_t       target_s6;
-  leaf_bits_t mask_s6;
+  logic                          trigger_s6;
+  logic                          event_trigger_s6;
+  book_side_t                    side_s6;
+  logic                          better_s6;
+  key_t                          target_s6;
+  leaf_bits_t                    mask_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -283,7 +287,6 @@ module sdw_sched_slide
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic engine_busy;
   logic fits_s6;
   logic empty_s6;
   logic fast_s6;
@@ -300,7 +303,8 @@ module sdw_sched_slide
   );
   assign empty_s6 = better_s6 ? !(|(deep_slide_summary[side_s6] & mask_s6)) :
                                 sched_slide_ovf_empty[side_s6];
-  assign fast_s6  = trigger_s6 && event_trigger_s6 && fits_s6 && empty_s6 && !engine_busy &&
+  assign fast_s6  = trigger_s6 && event_trigger_s6 && fits_s6 && empty_s6 &&
+                    !pending_q[side_s6] && !slide_sched_side_moving[side_s6] &&
                     !sched_slide_drain_recent[side_s6] &&
                     !(slide_sched_switch_valid && (slide_sched_switch_side == side_s6));
   // An append that found the side out of band while an event of the side was
@@ -336,26 +340,27 @@ module sdw_sched_slide
 
   localparam int unsigned SettleCycles = 4;
 
-  engine_state_e                    state_q;
-  logic          [NumBookSides-1:0] pending_q;
-  logic          [             2:0] settle_q;
-  book_side_t                       eng_side_q;
-  logic                             eng_moved_q;
-  logic                             eng_better_q;
-  logic                             eng_lost_q;
-  key_t                             eng_old_q;
-  key_t                             eng_new_q;
-  leaf_bits_t                       eng_mask_q;
-  key_t                             eng_cursor_q;
-  logic                             eng_first_q;
-  logic          [             2:0] eng_num_q;
-  logic                             eng_exhausted_q;
-  key_t          [             3:0] eng_keys_q;
-  logic          [             1:0] eng_index_q;
-  level_t                           eng_level_q;
-  logic          [       OvfIdxW:0] eng_kept_q;
+  engine_state_e             state_q;
+  logic          [      2:0] settle_q;
+  book_side_t                eng_side_q;
+  logic                      eng_moved_q;
+  logic                      eng_better_q;
+  logic                      eng_lost_q;
+  key_t                      eng_old_q;
+  key_t                      eng_new_q;
+  leaf_bits_t                eng_mask_q;
+  key_t                      eng_cursor_q;
+  logic                      eng_first_q;
+  logic          [      2:0] eng_num_q;
+  logic                      eng_exhausted_q;
+  key_t          [      3:0] eng_keys_q;
+  logic          [      1:0] eng_index_q;
+  level_t                    eng_level_q;
+  logic          [OvfIdxW:0] eng_kept_q;
 
-  assign engine_busy = (state_q != EngIdle) || (|pending_q);
+  logic                      book_quiet;
+
+  assign book_quiet = !sched_slide_book_active[eng_side_q[BookSideW-1:1]];
 
   // Lowest pending side
   logic       pick_found;
@@ -421,13 +426,18 @@ module sdw_sched_slide
 
       case (state_q)
         EngIdle: begin
-          settle_q <= '0;
-          if (|pending_q) state_q <= EngWait;
+          settle_q    <= '0;
+          eng_side_q  <= pick_side;
+          eng_moved_q <= 1'b0;
+          eng_lost_q  <= 1'b0;
+          eng_kept_q  <= '0;
+          if (pick_found) state_q <= EngWait;
         end
 
-        // Events already started and their store and overflow writes drain
+        // Events of the book already started and their store and overflow
+        // writes drain, while other books go on
         EngWait: begin
-          if (!sched_slide_pipe_empty) begin
+          if (!book_quiet) begin
             settle_q <= '0;
           end else if (settle_q != 3'(SettleCycles)) begin
             settle_q <= settle_q + 3'd1;
@@ -437,12 +447,9 @@ module sdw_sched_slide
         end
 
         EngPick: begin
-          eng_side_q  <= pick_side;
-          eng_moved_q <= 1'b0;
-          eng_lost_q  <= 1'b0;
-          eng_kept_q  <= '0;
-          state_q     <= pick_found ? EngPlan : EngIdle;
+          state_q <= EngPlan;
         end
+
 
         EngPlan: begin
           eng_moved_q <= plan_move;
@@ -479,7 +486,7 @@ module sdw_sched_slide
         end
 
         EngRead: begin
-          state_q <= EngReadWait;
+          if (sched_slide_read_ready) state_q <= EngReadWait;
         end
 
         EngReadWait: begin
@@ -573,7 +580,19 @@ module sdw_sched_slide
   // ---------------------------------------------------------------------------
   // Engine requests
   // ---------------------------------------------------------------------------
-  assign slide_sched_stall        = engine_busy;
+  // Books with a slide pending or running start no event. The block is
+  // raised from the slow decision itself, so no event of the book starts
+  // after the one two cycles behind the trigger.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slide_sched_block <= '0;
+    end else begin
+      for (int b = 0; b < NumBooks; b++) begin
+        slide_sched_block[b] <= pending_q[book_side(book_t'(b), SideBid)] || pending_q[
+            book_side(book_t'(b), SideAsk)] || (slow_s6 && (side_s6[BookSideW-1:1] == book_t'(b)));
+      end
+    end
+  end
   // Refills of other sides keep running. Only the sliding side stops searching
   // from the plan to the switch, and any search waits for a cycle in which the
   // engine searches.

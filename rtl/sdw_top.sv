@@ -65,15 +65,18 @@ module sdw_top
   logic                  sched_egress_valid_s6;
   event_done_t           sched_egress_done_s6;
   logic                  sched_regs_refill;
-  logic                  sched_ingress_stall;
-  logic                  sched_ingress_room;
-  // The register block and the snapshot walk take these once their ports
-  // exist, and ingress takes the per-book block
-  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumBooks-1:0]   sched_ingress_block;
   logic                  sched_regs_slide;
+  logic                  egress_regs_snap_busy;
+  logic                  egress_regs_snap_done;
+
+  // The snapshot walk takes these once it is built. The slide side is probed
+  // by the top-level testbench.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                  regs_egress_snap_start;
+  book_t                 regs_egress_snap_book;
   book_side_t            sched_regs_slide_side;
   logic [NumBookSides-1:0] sched_snap_side_busy;
-  logic [NumBooks-1:0]   sched_ingress_block;
 
   // Snapshot walk clients of the scheduler
   logic                  snap_sched_find_valid;
@@ -101,8 +104,8 @@ module sdw_top
   key_t [NumBookSides-1:0] sched_snap_anchor_key;
   logic [NumBooks-1:0]   sched_snap_book_busy;
   logic [NumBooks-1:0]   snap_sched_block;
-  logic [OvfIdxW:0]      ovf_regs_high_water;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [OvfIdxW:0]      ovf_regs_high_water;
 
   // Overflow store
   logic                  sched_ovf_op_valid;
@@ -169,7 +172,8 @@ module sdw_top
     .s_axis_tdata             (s_axis_tdata),
     .ordtab_ingress_init_done   (ordtab_ingress_init_done),
     .ordtab_ingress_clear_block (ordtab_ingress_clear_block),
-    .egress_ingress_room      (sched_ingress_room),
+    .egress_ingress_room      (egress_ingress_room),
+    .sched_ingress_block      (sched_ingress_block),
     .ingress_egress_start     (ingress_egress_start),
     .ingress_ordtab_valid_s0  (ingress_ordtab_valid_s0),
     .ingress_ordtab_event_s0  (ingress_ordtab_event_s0),
@@ -180,9 +184,6 @@ module sdw_top
     .ingress_regs_accept      (ingress_regs_accept),
     .ingress_regs_clear_wait  (ingress_regs_clear_wait)
   );
-
-  // A slide that moves levels stops every event start until it ends
-  assign sched_ingress_room = egress_ingress_room && !sched_ingress_stall;
 
   // The snapshot walk does not drive its scheduler clients yet
   assign snap_sched_find_valid = 1'b0;
@@ -195,6 +196,8 @@ module sdw_top
   assign snap_sched_ovf_side   = '0;
   assign snap_sched_ovf_key    = '0;
   assign snap_sched_block      = '0;
+  assign egress_regs_snap_busy = 1'b0;
+  assign egress_regs_snap_done = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Order table
@@ -286,7 +289,6 @@ module sdw_top
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
     .sched_ingress_stale          (sched_ingress_stale),
-    .sched_ingress_stall          (sched_ingress_stall),
     .sched_regs_refill            (sched_regs_refill),
     .sched_regs_slide             (sched_regs_slide),
     .sched_regs_slide_side        (sched_regs_slide_side),
@@ -434,7 +436,14 @@ module sdw_top
     .sched_regs_refill        (sched_regs_refill),
     .ordtab_regs_stash_count  (ordtab_regs_stash_count),
     .ordtab_regs_scrub_passes (ordtab_regs_scrub_passes),
-    .ingress_regs_clear_wait  (ingress_regs_clear_wait)
+    .ingress_regs_clear_wait  (ingress_regs_clear_wait),
+    .sched_regs_slide         (sched_regs_slide),
+    .ovf_regs_occupancy       (ovf_regs_occupancy),
+    .ovf_regs_high_water      (ovf_regs_high_water),
+    .regs_egress_snap_start   (regs_egress_snap_start),
+    .regs_egress_snap_book    (regs_egress_snap_book),
+    .egress_regs_snap_busy    (egress_regs_snap_busy),
+    .egress_regs_snap_done    (egress_regs_snap_done)
   );
 
 endmodule

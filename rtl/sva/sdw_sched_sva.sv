@@ -25,17 +25,14 @@ module sdw_sched_sva
     input logic                         park_valid,
     input logic                         sched_egress_valid_s6,
     input logic                         ingress_sched_start_s0,
-    input logic                         sched_ingress_stall,
+    input logic       [   NumBooks-1:0] sched_ingress_block,
+    input book_t                        ingress_sched_book_s0,
     input logic       [            1:0] held_write,
     input logic       [            1:0] held_in_ladder,
     input logic       [            1:0] held_needed,
     input logic       [            1:0] held_found,
     input logic                         park_push,
     input logic       [            3:0] park_fill,
-    input logic                         slide_ovf_valid,
-    input logic                         slide_ovf_ready,
-    input logic                         slide_read_valid,
-    input logic                         deep_sched_read_grant,
     input logic                         sched_deep_find_valid_f0,
     input logic       [NumContexts-1:0] refill_active,
     input logic       [NumContexts-1:0] refill_head,
@@ -131,9 +128,9 @@ module sdw_sched_sva
   // ---------------------------------------------------------------------------
   // Slides
   // ---------------------------------------------------------------------------
-  no_start_while_stalled :
+  no_start_of_blocked_book :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ingress_sched_start_s0 |-> !sched_ingress_stall);
+    ingress_sched_start_s0 |-> !sched_ingress_block[ingress_sched_book_s0]);
 
   held_write_in_ladder :
   assert property (@(posedge clk) disable iff (!rst_n) &(~held_write | held_in_ladder));
@@ -144,13 +141,6 @@ module sdw_sched_sva
   park_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) park_push |-> (park_fill < 4'd8));
 
-  // The move engine runs only once events of every book have drained, so its
-  // overflow ops and reads never wait
-  slide_ovf_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) slide_ovf_valid |-> slide_ovf_ready);
-
-  slide_read_granted :
-  assert property (@(posedge clk) disable iff (!rst_n) slide_read_valid |-> deep_sched_read_grant);
 
 endmodule
 
@@ -172,17 +162,14 @@ bind sdw_sched sdw_sched_sva #(
     .park_valid               (park_valid),
     .sched_egress_valid_s6    (sched_egress_valid_s6),
     .ingress_sched_start_s0   (ingress_sched_start_s0),
-    .sched_ingress_stall      (sched_ingress_stall),
+    .sched_ingress_block      (sched_ingress_block),
+    .ingress_sched_book_s0    (ingress_sched_book_s0),
     .held_write               ({valid_s4 && held1_s4, valid_s4 && held0_s4}),
     .held_in_ladder           ({result_s4.change1.in_ladder, result_s4.change0.in_ladder}),
     .held_needed              (u_held.new_needed),
     .held_found               (u_held.new_found),
     .park_push                (u_park.push),
     .park_fill                (u_park.fill_q),
-    .slide_ovf_valid          (slide_ovf_valid),
-    .slide_ovf_ready          (slide_ovf_ready),
-    .slide_read_valid         (slide_read_valid),
-    .deep_sched_read_grant    (deep_sched_read_grant),
     .sched_deep_find_valid_f0 (sched_deep_find_valid_f0),
     .refill_active            (u_refill.ctx_active),
     .refill_head              (u_refill.head_flags),

@@ -33,7 +33,7 @@ module tb_levelpipe;
   stale_req_t                        sched_ingress_stale;
   logic                              sched_regs_refill;
   logic                              ingress_sched_start_s0;
-  logic                              sched_ingress_stall;
+  logic [NumBooks-1:0]               sched_ingress_block;
   logic                              sched_regs_slide;
   book_side_t                        sched_regs_slide_side;
   logic [NumBookSides-1:0]           sched_snap_side_busy;
@@ -155,12 +155,11 @@ module tb_levelpipe;
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
     .sched_ingress_stale          (sched_ingress_stale),
-    .sched_ingress_stall          (sched_ingress_stall),
     .sched_regs_refill            (sched_regs_refill),
     .sched_regs_slide             (sched_regs_slide),
     .sched_regs_slide_side        (sched_regs_slide_side),
     .sched_snap_side_busy         (sched_snap_side_busy),
-    .sched_ingress_block          (),
+    .sched_ingress_block          (sched_ingress_block),
     .snap_sched_find_valid        (1'b0),
     .snap_sched_find_side         ('0),
     .snap_sched_find_key          ('0),
@@ -454,7 +453,7 @@ module tb_levelpipe;
           events_sent++;
           staged_valid = 0;
         end
-      end else if (pending.size() != 0 && !sched_ingress_stall) begin
+      end else if (pending.size() != 0 && !sched_ingress_block[pending[0].event_in.ev.book]) begin
         staged                     = pending.pop_front();
         staged_valid               = 1;
         ingress_sched_start_s0    <= 1'b1;
@@ -495,7 +494,7 @@ module tb_levelpipe;
       if (engine_running && ovf_op_valid && ovf_op.kind inside {OvfInsert, OvfTake}) begin
         engine_levels++;
       end
-      if (engine_running && !u_sched.u_slide.engine_busy) begin
+      if (engine_running && (u_sched.u_slide.state_q == 0) && !(|u_sched.u_slide.pending_q)) begin
         engine_running = 0;
         engine_slides++;
         if (int'(cycle - engine_start) > engine_max) engine_max = int'(cycle - engine_start);
