@@ -298,7 +298,7 @@ when a pass cannot be matched to an event. Books are left out from the event
 that makes them stale until their next clear. The checker
 ``sdw_ladder_status_sva`` adds, from the ladder ports alone, that only a pass
 of a book side or a clear of its book changes its status, that an event pass
-moves the count by at most one, an append by zero to two, and that a clear
+moves the count by at most two, an append by zero to two, and that a clear
 leaves zero.
 
 Running

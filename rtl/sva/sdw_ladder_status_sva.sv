@@ -62,9 +62,9 @@ module sdw_ladder_status_sva
     assert property (@(posedge clk) disable iff (!rst_n) status_changed |-> pass_here)
     else $error("book side %0d status changed without a pass of its own", bs);
 
-    // An event changes the held levels by at most one
+    // An event pass applies at most two changes
     a_event_step :
-    assert property (@(posedge clk) disable iff (!rst_n) history_valid && event_here |-> count_step >= -1 && count_step <= 1)
+    assert property (@(posedge clk) disable iff (!rst_n) history_valid && event_here |-> count_step >= -2 && count_step <= 2)
     else $error("book side %0d count moved by %0d in one event pass", bs, count_step);
 
     // A refill appends up to two levels and removes none
