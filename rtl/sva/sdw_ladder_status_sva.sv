@@ -19,7 +19,9 @@ module sdw_ladder_status_sva
   // ---------------------------------------------------------------------------
   // The status of a book side is sampled in the same cycle as the result of
   // the pass that changed it, so the previous sample holds the old value. The
-  // first cycle after reset has no previous sample.
+  // first cycle after reset has no previous sample. A pass that is not
+  // committed writes nothing back, so the count rules apply to committed
+  // passes only.
   logic history_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -32,6 +34,7 @@ module sdw_ladder_status_sva
     localparam logic SideIndex = logic'(bs % 2);
 
     logic pass_here;
+    logic commit_here;
     logic event_here;
     logic append_here;
     logic clear_here;
@@ -41,9 +44,10 @@ module sdw_ladder_status_sva
 
     assign pass_here = ladder_sched_result_s4.valid && ladder_sched_result_s4.book == BookIndex &&
         (ladder_sched_result_s4.side == SideIndex || ladder_sched_result_s4.kind == LadClear);
-    assign event_here = pass_here && ladder_sched_result_s4.kind == LadEvent;
-    assign append_here = pass_here && ladder_sched_result_s4.kind == LadAppend;
-    assign clear_here = pass_here && ladder_sched_result_s4.kind == LadClear;
+    assign commit_here = pass_here && ladder_sched_result_s4.committed;
+    assign event_here = commit_here && ladder_sched_result_s4.kind == LadEvent;
+    assign append_here = commit_here && ladder_sched_result_s4.kind == LadAppend;
+    assign clear_here = commit_here && ladder_sched_result_s4.kind == LadClear;
     assign status_changed = history_valid && ladder_sched_status[bs] != status_q;
     assign count_step = int'(ladder_sched_status[bs].count) - int'(status_q.count);
 
