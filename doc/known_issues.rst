@@ -145,3 +145,15 @@ reasoning or by a probe. Each line gives the reason.
        traffic does not fill the overflow store.
      - The test needs a case that fills the 256 entries. Until then the row
        is reported as never raised.
+   * - K20
+     - OVF_LEVEL's high water can exceed the model's. The ``errors`` test
+       (seed 4) reads 0x0002_0000 where the model gives 0x0001_0000.
+     - The model takes the high water once per event, after the event's
+       slide. The store counts every cycle, so a level that an event creates
+       deeper than the window and its own slide then restores is counted. A
+       modify that moves the touch order beyond the window does this.
+   * - K21
+     - ``sdw_sched.sv`` holds more than 600 lines of logic.
+     - The event path, the overflow port, the level totals, the stale
+       requests and the anchors are in one module. The slide engine, held
+       writes and parked records are already split out.
