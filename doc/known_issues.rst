@@ -157,3 +157,10 @@ reasoning or by a probe. Each line gives the reason.
      - The event path, the overflow port, the level totals, the stale
        requests and the anchors are in one module. The slide engine, held
        writes and parked records are already split out.
+   * - K22
+     - A held write drains only into the level store.
+     - An entry whose key lies deeper than the window when its side's anchor
+       next covers it would wait for ever. This needs the touch to move more
+       than a window deeper while the held level still exists, which the
+       touch being the best level rules out, so it is believed unreachable. No
+       check asserts it.
