@@ -159,8 +159,8 @@ reasoning or by a probe. Each line gives the reason.
        writes and parked records are already split out.
    * - K22
      - A held write drains only into the level store.
-     - An entry whose key lies deeper than the window when its side's anchor
-       next covers it would wait for ever. This needs the touch to move more
-       than a window deeper while the held level still exists, which the
-       touch being the best level rules out, so it is believed unreachable. No
-       check asserts it.
+     - An entry whose key lies deeper than the new window after the slide
+       waits for ever, and the level is then held only by the ladder. This
+       happens when a second add moves the touch more than a window better
+       before the first held write has drained, a few cycles. No test reaches
+       it and no check asserts it.
