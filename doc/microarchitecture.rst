@@ -156,7 +156,7 @@ Changes in flight   Every change with dcount +1 of the trigger and of the
                     and *A'*, or is held
 Held writes         No held write of the side was drained in the last two
                     cycles
-Engine              The move engine has no work
+Engine              The side has no slide waiting for the engine or in it
 ==================  =========================================================
 
 The move engine takes every other slide, one side at a time. A book with a
