@@ -19,13 +19,22 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - Anchor sliding is not built.
-     - A key outside its side's 4,096-key window drops the event with
-       ERR_WINDOW and makes the book stale, as the specification's Window
-       section states. The guard band has no effect.
+     - Events of a book whose slide moves levels lose the 10-cycle bound.
+     - The book is blocked while the move engine works on it, and its beats
+       wait in the ingress hold buffer. Events of other books keep their
+       bound. A slide with nothing to move keeps the bound for every event.
+       In the level pipeline unit test (``make test``, seeds 1 to 3) an engine
+       slide that moved at most 4 levels took up to 36 cycles from its S+6
+       decision to the anchor switch, against the requirements' 24 cycles
+       from the trigger. A spill of about 40 levels took 394 cycles.
    * - K2
-     - The overflow store is built and unit-tested but not connected.
-     - It is used only by anchor sliding. ERR_OVF_FULL and OVF_LEVEL read 0.
+     - Refills do not search the overflow store.
+     - A refill that finds the window exhausted while the side still has
+       overflow levels keeps the horizon and searches again. A ladder that
+       empties while its side has levels only in the overflow store shows the
+       side empty, and no slide starts because the ladder has no top. The
+       ladder then no longer equals the best levels of both stores. No test
+       run here reached this state.
    * - K3
      - The snapshot walk is not built.
      - SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0. The snapshot records
@@ -74,41 +83,23 @@ reasoning or by a probe. Each line gives the reason.
        refills took more than 8 cycles (at most 20), because each modify takes
        the spare store read. The ladder stayed at 24 levels or more and every
        record was exact. Level 32 itself is always refilled
-       at once from the reserve in these runs. At the top level the refill
-       monitor of every test found the same pattern: in ``modify_stream``
-       18,925 of 18,991 price-changing modifies left fewer than 32 visible
-       levels while the side held 48, and the longest such stretch lasted
-       3,679 cycles. The requirement's 8-cycle figure covers deletes and
-       executes only, and those met it (at most 7 cycles in
-       ``modify_stream``, 3 in ``drain``, never short elsewhere).
+       at once from the reserve in these runs.
    * - K8
-     - Anchor release can lag behind the side becoming empty.
-     - When a side's last level lies below an empty ladder, the anchor is
-       released only when the next refill finds nothing. An event of that
-       side in the gap is checked against the old anchor and could be
-       dropped with ERR_WINDOW where the model would accept it. The
-       ``anchor_release`` test (24 cases of sides emptied at full rate, then
-       an add 5,000 ticks away) passes, but its refill monitor shows that no
-       case reached an empty ladder above remaining levels, so the lag itself
-       has not been hit. No flow found so far drains a ladder faster than its
-       refills.
+     - The snapshot walk's scheduler ports are tied off.
+     - The scheduler's find-next, level read, overflow find, anchor, busy and
+       block ports for the walk are tied to 0 or left open in ``sdw_top``
+       until the walk in egress drives them, and so is the walk's busy and
+       done input of the register block.
    * - K9
-     - Order-table entries of events behind an ERR_WINDOW event.
-     - Events of the same book already past the order table when the window
-       check fails still write their table entries, while the model leaves
-       them out. The book is stale, so this shows only as stash occupancy
-       until the book is cleared.
+     - Order-table entries of events behind an event that finds the
+       overflow store full.
+     - Events of the same book already past the order table still write
+       their table entries, while the model leaves them out. The book is
+       stale, so this shows only as stash occupancy until the book is
+       cleared.
    * - K10
-     - The scrubber pass-start hazard (review finding S7) is tested by a
-       sweep whose sensitivity is limited.
-     - The ``ordtab`` unit test writes a set of book 12 in one of the first
-       three sets of half 0 and clears the book 0 to 14 cycles before a pass
-       completes, in 24 rounds, then wraps the book's epoch and adds the old
-       ID again, which the model accepts. A way left behind the pass would
-       sit in a set that the next pass reads in its first few cycles, which
-       is usually before the wrapping clear is released, so the sweep would
-       miss most such faults. The start-epoch timing itself is internal and
-       not checked.
+     - Scrubber pass-start hazard (review finding S7) has no directed test.
+     - The fix is in place and is exercised only by random traffic.
    * - K11
      - Unit reference models of the order table, ladder, overflow store and
        registers were written by the units' designers.
@@ -119,35 +110,57 @@ reasoning or by a probe. Each line gives the reason.
      - The order count field is 16 bits.
    * - K13
      - Review cases S1 and S2 (the ladder draining during a slide, and a
-       short-lived level during a slide) are not tested.
-     - Their rules are in the specification. They need anchor sliding.
+       short-lived level during a slide) are not tested at the top level.
+     - The level pipeline unit test runs slides under random traffic and two
+       directed spreads of 60 levels, but no top-level test aims at these
+       cases.
    * - K14
-     - The scheduler holds no event buffer, so books never overtake one
-       another.
-     - In this design no event waits once started, so there is nothing to
-       buffer. A buffer is needed once anchor sliding can hold an event's
-       store part.
+     - Books overtake one another only behind a parked record.
+     - No event waits once started. A record is parked only when its event
+       starts a better slide while the overflow store has fewer than 64 free
+       entries.
    * - K15
-     - The ``snapshot`` top-level test fails.
-     - It is written from the specification's Snapshot Walk section and
-       fails because the walk is not built: no SNAP_BEGIN or SNAP_END is
-       sent and SNAP_STATUS stays 0. It is listed in
-       ``dv/tb/known_failures``, so it is reported without failing the run.
+     - A level lost by a spill is reported with the next record of the book
+       when the store had 64 or more free entries at the trigger.
+     - The trigger's own record has then already left. Events of the book
+       already in flight behind the trigger are applied, although the model
+       treats them as events of a stale book, so their records can differ.
    * - K16
-     - The ``sliding_cases`` and ``ovf_recovery`` top-level tests fail.
-     - They need anchor sliding and the overflow store (a side whose window
-       empties while the overflow store holds its levels, a clear right
-       behind a better-price slide, and the overflow fill flow with
-       ERR_OVF_FULL under traffic). Until sliding is built the block raises
-       ERR_WINDOW where the model slides. They are listed in
-       ``dv/tb/known_failures``.
+     - A modify with both changes deeper than the window that wraps a
+       quantity or finds the overflow store full does not drop the book's
+       next event if that event starts two cycles later.
+     - The second change's result returns in S+6, after the next event's
+       ladder pass in S+3 has committed.
    * - K17
-     - A book cleared often under full-rate traffic holds the input.
-     - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input
-       was held off for 13,309 cycles and a record waited 9,908 cycles,
-       because a clear waits while its book has been cleared 15 times since
-       the start of the last completed pass, and a pass takes 25,000 to
-       54,000 cycles at the full rate. This follows the specification's
-       Epoch Reuse section, but a feed that recovers one book that often
-       cannot keep ``s_axis_tready`` high. The test reports stalls and
-       latency and does not check them.
+     - A slide started by an append pass always takes the move engine.
+     - Only event passes carry the change checks of the fast path. An append
+       changes the top only when the ladder was empty.
+   * - K18
+     - The new scheduler paths have not been synthesized.
+     - The longest new paths are the S+5 anchor release, which starts at the
+       level store read, the S+6 fast path test with its 33-bit subtracts, and
+       the overflow op valid, which depends on the event's commit.
+   * - K19
+     - The top-level ``errors`` test lists ERR_OVF_FULL as built, but its
+       traffic does not fill the overflow store.
+     - The test needs a case that fills the 256 entries. Until then the row
+       is reported as never raised.
+   * - K20
+     - OVF_LEVEL's high water can exceed the model's. The ``errors`` test
+       (seed 4) reads 0x0002_0000 where the model gives 0x0001_0000.
+     - The model takes the high water once per event, after the event's
+       slide. The store counts every cycle, so a level that an event creates
+       deeper than the window and its own slide then restores is counted. A
+       modify that moves the touch order beyond the window does this.
+   * - K21
+     - ``sdw_sched.sv`` holds more than 600 lines of logic.
+     - The event path, the overflow port, the level totals, the stale
+       requests and the anchors are in one module. The slide engine, held
+       writes and parked records are already split out.
+   * - K22
+     - A held write drains only into the level store.
+     - An entry whose key lies deeper than the new window after the slide
+       waits for ever, and the level is then held only by the ladder. This
+       happens when a second add moves the touch more than a window better
+       before the first held write has drained, a few cycles. No test reaches
+       it and no check asserts it.
