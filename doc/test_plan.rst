@@ -116,7 +116,7 @@ clear_wait       12    Sixteen clears of book 3 within one        Section 3.4
 clear_race       13    Clears right behind deletes, executes and  Paced, latency limit, no
                        modifies that start refills, 24 cases      stale book, readback
 anchor_release   14    Sides emptied at full rate, then an add    Paced, latency limit, no
-                       5,000 ticks away, 16 cases                 error in the model
+                       5,000 ticks away, 24 cases                 error in the model
 reset_edges      15    Resets with the output stalled, during     Section 3.5
                        initialization and during a clear wait
 snapshot         16    Walks of every book after mixed traffic    Section 3.6
@@ -214,9 +214,12 @@ the ladder and its reserve are full and levels lie below them. A delete, an
 execute, a modify to below the ladder, or three deletes then start refills,
 and the clear follows after 0, 1 or 2 events of the other side. New orders on
 the cleared book must show only themselves. The ``anchor_release`` cases build
-36 levels and delete them best first (or the two deepest first), one per
-slot, then add 5,000 ticks away from the old touch after 0 to 3 events of the
+36 levels and delete them one per slot, best first, the two deepest first,
+or best first after 30 modifies that move the best order below the rest. An
+add 5,000 ticks away from the old touch follows after 0 to 3 events of the
 other side. The model has released the anchor, so the add must be accepted.
+The test prints how many cycles a ladder stood empty above remaining levels,
+which is the condition these cases aim at.
 
 Clear Wait
 ----------
