@@ -30,6 +30,7 @@ package sdw_tb_pkg;
     output int unsigned     set0,
     output int unsigned     set1
   );
+  import "DPI-C" function void sdw_model_set_sliding(input int on);
   import "DPI-C" function void sdw_gen_init(input int unsigned seed, input int profile);
   import "DPI-C" function void sdw_gen_next(output bit [BeatW-1:0] beat);
 
@@ -66,8 +67,9 @@ package sdw_tb_pkg;
   localparam logic [ApbDataW-1:0] IdValue         = 32'h5344_5742;
   localparam logic [ApbDataW-1:0] VersionValue    = 32'h0001_0000;
 
-  // Error rows that exist today; overflow store and snapshot are not built
-  localparam logic [NumErrors-1:0] BuiltErrors    = 12'b0110_1111_1110;
+  // Error rows that exist today. The snapshot is not built, and ERR_WINDOW
+  // is never raised once anchors slide.
+  localparam logic [NumErrors-1:0] BuiltErrors    = 12'b0011_1111_1110;
 
   // ---------------------------------------------------------------------------
   // Field views

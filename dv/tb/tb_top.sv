@@ -839,6 +839,8 @@ module tb_top;
     check_registers_against_model();
   endtask
 
+  `include "tests_slide.svh"
+
   initial begin
     longint events;
 
@@ -846,6 +848,7 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("events=%d", events)) events = -1;
     random_state ^= 64'(seed) * 64'hD1B5_4A32_D192_ED03;
+    sdw_model_set_sliding(1);
     scoreboard  = new(seed);
     directed    = new();
     if (!$value$plusargs("trace_io=%d", trace_until)) trace_until = 0;
@@ -869,6 +872,7 @@ module tb_top;
         run_generated(GenErrors, events > 0 ? events : 100_000);
         error_rows();
         late_error_rows();
+        overflow_full_row(9);
         restart(SourceDirected, 0, 0, 0);
         wait_drained();
         check_registers_against_model();
@@ -877,6 +881,7 @@ module tb_top;
           if (BuiltErrors[n] && built_error_hits[n] == 0)
             fail($sformatf("error row %0d never raised", n));
         end
+        if (built_error_hits[ErrWindow] != 0) fail("ERR_WINDOW raised with anchor sliding on");
         check_register_rules();
       end
 
