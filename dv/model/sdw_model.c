@@ -129,6 +129,12 @@ typedef struct {
   int          stash_high;
   int          ovf_used;
   int          ovf_high;
+
+  /* Anchor moves made by the last event, per side */
+  int          slid[NUM_SIDES];
+  int          slide_levels[NUM_SIDES];
+  int64_t      slide_from[NUM_SIDES];
+  int64_t      slide_to[NUM_SIDES];
 } model_t;
 
 typedef struct {
@@ -568,6 +574,11 @@ static int sliding_anchor(model_t *model, book_state_t *state, int side)
   old_end = window_end(state, side);
   new_end = target + WINDOW_KEYS - 1;
 
+  model->slid[side]         = 1;
+  model->slide_levels[side] = 0;
+  model->slide_from[side]   = state->anchor[side];
+  model->slide_to[side]     = target;
+
   /* Spill, deepest first */
   while (target < state->anchor[side] && index < list->size) {
     int64_t key = list->items[index].key;
@@ -576,7 +587,10 @@ static int sliding_anchor(model_t *model, book_state_t *state, int side)
       break;
     if (key > old_end) {
       index++;
-    } else if (model->ovf_used < OVF_ENTRIES) {
+      continue;
+    }
+    model->slide_levels[side]++;
+    if (model->ovf_used < OVF_ENTRIES) {
       model->ovf_used++;
       state->ovf_levels[side]++;
       index++;
@@ -595,6 +609,7 @@ static int sliding_anchor(model_t *model, book_state_t *state, int side)
     if (key > old_end && key <= new_end) {
       model->ovf_used--;
       state->ovf_levels[side]--;
+      model->slide_levels[side]++;
     }
   }
 
@@ -845,6 +860,8 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   decode_beat(beat, &event);
   state      = &model->books[event.book];
   event_side = event.side;
+  model->slid[BID] = 0;
+  model->slid[ASK] = 0;
   model->cnt_events++;
   model->cnt_records++;
 
@@ -1205,6 +1222,17 @@ unsigned sdw_model_slides(void)
   return model_get()->cnt_slide;
 }
 
+int sdw_model_last_slide(int side, int *levels, long long *from, long long *to)
+{
+  const model_t *model = model_get();
+
+  side &= 1;
+  *levels = model->slid[side] ? model->slide_levels[side] : 0;
+  *from   = model->slid[side] ? model->slide_from[side] : 0;
+  *to     = model->slid[side] ? model->slide_to[side] : 0;
+  return model->slid[side];
+}
+
 /* =============================================================================
  * Consumer book
  * ============================================================================= */
@@ -1549,6 +1577,25 @@ int sdw_consumer_equals_model(int book)
 #define FILL_STEP      5
 #define FILL_RESUME    20000
 
+#define JUMP_TICKS     1500
+#define JUMP_SHARE     3
+#define JUMP_BODY      12
+#define JUMP_DEEP      6
+#define JUMP_REBUILD   1200
+#define JUMP_BIG_QTY   100000
+
+#define BAND_TURN      300
+#define BAND_FAR       6
+#define BAND_REACH     250
+#define BAND_DROP      400
+#define BAND_OVF       4
+
+#define SHARE_WARMUP   2000
+#define SHARE_STATIC   2
+#define SHARE_TAIL     24
+#define SHARE_AFTER    3000
+#define SHARE_DROPS    3
+
 #define RECOVERY_RATE  400
 #define MANY_CLEARS    40
 #define CLEAR_QUIET    400
@@ -1625,6 +1672,23 @@ typedef struct {
   int          fill_book;
   int          fill_count;
   uint32_t     fill_errors;
+
+  /* Jumps of both sides of one book */
+  int          jump_built;
+  int          jump_planned;
+  int          jumped[NUM_SIDES];
+  int64_t      jump_touch[NUM_SIDES];
+  int64_t      jump_end[NUM_SIDES];
+  int64_t      jump_new_end[NUM_SIDES];
+  int          jump_wait;
+  long         jump_events;
+
+  /* Overflow fill by one book */
+  int          share_variant;
+  int          share_side;
+  int          share_tail;
+  int          share_margin;
+  int          share_after;
 
   /* Clear and replay of one book */
   int          replay_book;
@@ -2717,6 +2781,416 @@ static void gen_ovf_fill(gen_t *gen, gen_event_t *event)
 }
 
 /* -----------------------------------------------------------------------------
+ * Jumps of 1,500 ticks on both sides of one book
+ * -------------------------------------------------------------------------- */
+/* A random live order of one side with its key in [low, high], or NULL */
+static const order_t *gen_pick_between(gen_t *gen, int book, int side, int64_t low, int64_t high)
+{
+  const id_list_t *list = &gen->books[book].live[side];
+  int              start;
+  int              step;
+
+  if (list->size == 0)
+    return NULL;
+  start = (int)gen_below(gen, (uint32_t)list->size);
+  for (step = 0; step < list->size; step++) {
+    const order_t *order = map_find(&gen->shadow->books[book].orders, list->ids[(start + step) % list->size]);
+    int64_t        key   = price_key(side, order->price);
+
+    if (key >= low && key <= high)
+      return order;
+  }
+  return NULL;
+}
+
+static int gen_levels_between(const gen_t *gen, int book, int side, int64_t low, int64_t high)
+{
+  const level_list_t *list  = &gen->shadow->books[book].levels[side];
+  int                 count = 0;
+  int                 index;
+
+  for (index = 0; index < list->size; index++)
+    count += list->items[index].key >= low && list->items[index].key <= high;
+  return count;
+}
+
+/* Each side gets a lone order at the touch, a body whose best level lies
+ * exactly JUMP_TICKS deeper, and up to JUMP_DEEP levels in the keys that a
+ * slide between the two touches moves to or from overflow. */
+static void gen_plan_jump(gen_t *gen)
+{
+  int64_t mid = gen->books[gen->focus_book].mid;
+  int     side;
+
+  gen->plan_size     = 0;
+  gen->plan_position = 0;
+  for (side = 0; side < NUM_SIDES; side++) {
+    int32_t touch = (int32_t)(side == ASK ? mid + 1 + gen_below(gen, 4) : mid - 1 - gen_below(gen, 4));
+    int64_t key   = price_key(side, touch);
+    int64_t body  = key + JUMP_TICKS;
+    int     level;
+    int     deep  = (int)gen_below(gen, JUMP_DEEP + 1);
+
+    gen->jumped[side]       = 0;
+    gen->jump_touch[side]   = key;
+    gen->jump_end[side]     = floor_step(key) - ANCHOR_OFFSET + WINDOW_KEYS - 1;
+    gen->jump_new_end[side] = floor_step(body) - ANCHOR_OFFSET + WINDOW_KEYS - 1;
+
+    gen_plan_add(gen, side, touch);
+    gen->plan[gen->plan_size - 1].qty = JUMP_BIG_QTY + gen_below(gen, JUMP_BIG_QTY);
+    for (level = 0; level < JUMP_BODY + (int)gen_below(gen, JUMP_BODY); level++) {
+      gen_plan_add(gen, side, key_price(side, body));
+      if (level == 0 || gen_below(gen, 3) == 0)
+        gen_plan_add(gen, side, key_price(side, body));
+      body += 1 + gen_below(gen, 60);
+    }
+    for (level = 0; level < deep; level++)
+      gen_plan_add(gen, side, key_price(side, gen->jump_end[side] + 1 +
+                                                   gen_below(gen, (uint32_t)(gen->jump_new_end[side] - gen->jump_end[side]))));
+    for (level = (int)gen_below(gen, 3); level > 0; level--)
+      gen_plan_add(gen, side, key_price(side, gen->jump_new_end[side] + 1 + gen_below(gen, 500)));
+  }
+}
+
+/* The touch of one side moves exactly JUMP_TICKS in one event: worse by
+ * removing the lone order, better by placing one back at the old touch. */
+static void gen_jump_move(gen_t *gen, int side, gen_event_t *event)
+{
+  int            book  = gen->focus_book;
+  int64_t        body  = gen->jump_touch[side] + JUMP_TICKS;
+  const order_t *order;
+
+  if (!gen->jumped[side]) {
+    order = gen_pick_between(gen, book, side, gen->jump_touch[side], gen->jump_touch[side]);
+    switch (gen_below(gen, 3)) {
+    case 0:
+      gen_event(event, EV_DELETE, book, side, order->id, 0, 0);
+      break;
+    case 1:
+      gen_event(event, EV_EXECUTE, book, side, order->id, 0, order->qty);
+      break;
+    default:
+      gen_event(event, EV_MODIFY, book, side, order->id, key_price(side, body + 1 + gen_below(gen, 300)),
+                gen_quantity(gen));
+      break;
+    }
+    gen->jumped[side] = 1;
+    return;
+  }
+
+  order = gen_pick_between(gen, book, side, body + 1, body + 600);
+  if (order && gen_below(gen, 3) == 0)
+    gen_event(event, EV_MODIFY, book, side, order->id, key_price(side, gen->jump_touch[side]),
+              JUMP_BIG_QTY + gen_below(gen, JUMP_BIG_QTY));
+  else
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, gen->jump_touch[side]),
+              JUMP_BIG_QTY + gen_below(gen, JUMP_BIG_QTY));
+  gen->jumped[side] = 0;
+}
+
+/* Flow between jumps that leaves each touch where it is */
+static void gen_jump_churn(gen_t *gen, gen_event_t *event)
+{
+  int            book = gen->focus_book;
+  int            side = (int)gen_below(gen, 2);
+  int64_t        body = gen->jump_touch[side] + JUMP_TICKS;
+  int64_t        low  = gen->jump_end[side] + 1;
+  int64_t        high = gen->jump_new_end[side];
+  uint32_t       draw = gen_below(gen, 100);
+  const order_t *order;
+  int64_t        touch = gen->jumped[side] ? body : gen->jump_touch[side];
+
+  if (draw < 30) {
+    order = gen_pick_between(gen, book, side, touch, touch);
+    if (order && order->qty > 2) {
+      gen_event(event, EV_EXECUTE, book, side, order->id, 0, 1 + gen_below(gen, order->qty - 2 < 50 ? order->qty - 2 : 50));
+      return;
+    }
+  } else if (draw < 60) {
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, body + 1 + gen_below(gen, 600)),
+              gen_quantity(gen));
+    return;
+  } else if (draw < 80) {
+    if (gen_levels_between(gen, book, side, body + 1, body + 600) > JUMP_BODY) {
+      order = gen_pick_between(gen, book, side, body + 1, body + 600);
+      if (order) {
+        if (gen_below(gen, 2))
+          gen_event(event, EV_DELETE, book, side, order->id, 0, 0);
+        else
+          gen_event(event, EV_MODIFY, book, side, order->id, key_price(side, body + 1 + gen_below(gen, 600)),
+                    gen_quantity(gen));
+        return;
+      }
+    }
+  } else {
+    if (gen_levels_between(gen, book, side, low, high) < (int)gen_below(gen, JUMP_DEEP + 1)) {
+      gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book),
+                key_price(side, low + gen_below(gen, (uint32_t)(high - low + 1))), gen_quantity(gen));
+      return;
+    }
+    order = gen_pick_between(gen, book, side, low, high);
+    if (order) {
+      gen_event(event, EV_DELETE, book, side, order->id, 0, 0);
+      return;
+    }
+  }
+  gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, body + 1 + gen_below(gen, 600)),
+            gen_quantity(gen));
+}
+
+static void gen_jump(gen_t *gen, gen_event_t *event)
+{
+  int         book  = gen->focus_book;
+  gen_book_t *entry = &gen->books[book];
+  int         other;
+
+  if (gen_below(gen, JUMP_SHARE) != 0) {
+    do
+      other = gen_pick_book(gen);
+    while (other == book && gen->books_mask != (1u << book));
+    if (other != book) {
+      if (!gen_recover(gen, other, event))
+        gen_mixed_normal(gen, other, 0, event);
+      return;
+    }
+  }
+
+  if (gen_single_recover(gen, event)) {
+    gen->jump_built   = 0;
+    gen->jump_planned = 0;
+    return;
+  }
+
+  /* Rebuild at a new price after a while, by clear */
+  if (gen->jump_built && gen->jump_events >= JUMP_REBUILD && entry->clears < MAX_CLEARS - 1) {
+    gen_event(event, EV_CLEAR, book, 0, 0, 0, 0);
+    entry->mid += (gen_below(gen, 2) ? 1 : -1) * (int64_t)(3000 + gen_below(gen, 50000));
+    if (entry->mid > entry->home + 1000000 || entry->mid < entry->home - 1000000)
+      entry->mid = entry->home;
+    gen->jump_built   = 0;
+    gen->jump_planned = 0;
+    return;
+  }
+
+  if (!gen->jump_built) {
+    plan_order_t *order;
+
+    if (!gen->jump_planned)
+      gen_plan_jump(gen);
+    gen->jump_planned = 1;
+    order = &gen->plan[gen->plan_position++];
+    gen_event(event, EV_ADD, book, order->side, order->id, order->price, order->qty);
+    if (gen->plan_position == gen->plan_size) {
+      gen->jump_built   = 1;
+      gen->jump_planned = 0;
+      gen->jump_events  = 0;
+      gen->jump_wait    = 5 + (int)gen_below(gen, 40);
+    }
+    return;
+  }
+
+  gen->jump_events++;
+  if (--gen->jump_wait <= 0) {
+    gen->jump_wait = 5 + (int)gen_below(gen, 40);
+    gen_jump_move(gen, (int)gen_below(gen, 2), event);
+    return;
+  }
+  gen_jump_churn(gen, event);
+}
+
+/* -----------------------------------------------------------------------------
+ * Guard-band walk over all books
+ * -------------------------------------------------------------------------- */
+/* Like the walk flow, with a faster mid and a few levels kept around the far
+ * end of each window, so slides move one to a few levels each. */
+static void gen_band_step(gen_t *gen, int book, gen_event_t *event)
+{
+  const book_state_t *state = &gen->shadow->books[book];
+  gen_book_t         *entry = &gen->books[book];
+  int                 first = (int)gen_below(gen, 2);
+  const order_t      *order;
+  int                 pass;
+  int                 side;
+
+  /* Mid price */
+  if (gen_below(gen, BAND_TURN) == 0)
+    entry->trend = -entry->trend;
+  if (entry->mid > entry->home + WALK_RANGE)
+    entry->trend = -1;
+  else if (entry->mid < entry->home - WALK_RANGE)
+    entry->trend = 1;
+  if (gen_below(gen, 4) != 0)
+    entry->mid += entry->trend;
+
+  /* Orders through the mid trade */
+  for (pass = 0; pass < 2; pass++) {
+    const level_t *best;
+    int64_t        price;
+
+    side = first ^ pass;
+    best = gen_best(gen, book, side);
+    if (!best)
+      continue;
+    price = key_price(side, best->key);
+    if (side == BID ? price < entry->mid : price > entry->mid)
+      continue;
+    order = gen_order_at(gen, book, side, best->key);
+    if (order) {
+      gen_event(event, EV_EXECUTE, book, side, order->id, 0, order->qty);
+      return;
+    }
+  }
+
+  /* Levels around the far end of the window */
+  for (pass = 0; pass < 2; pass++) {
+    const level_list_t *list;
+    int64_t             end;
+
+    side = first ^ pass;
+    list = &state->levels[side];
+    if (!state->anchored[side] || list->size == 0)
+      continue;
+    end = window_end(state, side);
+    if (state->ovf_levels[side] > BAND_OVF || list->items[0].key > end + BAND_DROP) {
+      order = gen_order_at(gen, book, side, list->items[0].key);
+      if (order) {
+        gen_event(event, EV_DELETE, book, side, order->id, 0, 0);
+        return;
+      }
+    }
+    if (gen_levels_between(gen, book, side, end - BAND_REACH + 1, end + BAND_REACH) < BAND_FAR &&
+        gen_below(gen, 6) == 0) {
+      gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book),
+                key_price(side, end - BAND_REACH + 1 + gen_below(gen, 2 * BAND_REACH)), gen_quantity(gen));
+      return;
+    }
+  }
+
+  gen_walk_step(gen, book, event);
+}
+
+static void gen_band_walk(gen_t *gen, gen_event_t *event)
+{
+  int book = gen_pick_book(gen);
+
+  if (gen_recover(gen, book, event))
+    return;
+  gen_band_step(gen, book, event);
+}
+
+/* -----------------------------------------------------------------------------
+ * Overflow fill by one book at a time
+ * -------------------------------------------------------------------------- */
+/* Mixed flow on every book but the filling one */
+static void gen_share_other(gen_t *gen, gen_event_t *event)
+{
+  int book;
+
+  do
+    book = gen_pick_book(gen);
+  while (book == gen->fill_book && gen->books_mask != (1u << book));
+  if (!gen_recover(gen, book, event))
+    gen_mixed_normal(gen, book, 0, event);
+}
+
+static void gen_share_start(gen_t *gen)
+{
+  gen->phase         = 1;
+  gen->fill_count    = 0;
+  gen->fill_errors   = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+  gen->share_side    = (int)gen_below(gen, 2);
+  gen->share_tail    = 0;
+  gen->share_margin  = gen->share_variant ? 4 + (int)gen_below(gen, 16) : 0;
+  gen->share_after   = 0;
+}
+
+/* Warm-up leaves a few overflow levels with the other books. Then one book
+ * fills the rest: by deep adds alone in one round, and in the next by deep
+ * adds up to a margin and a better slide that spills a tail of window levels
+ * into the last entries. The book stays stale while the others trade, then
+ * it is cleared and the next book fills. */
+static void gen_ovf_book(gen_t *gen, gen_event_t *event)
+{
+  const book_state_t *state = &gen->shadow->books[gen->fill_book];
+  int                 book  = gen->fill_book;
+  int                 side  = gen->share_side;
+  int64_t             end;
+  int64_t             key;
+
+  if (gen->phase == 0) {
+    int other = gen_pick_book(gen);
+    const book_state_t *view = &gen->shadow->books[other];
+    int                 hand = (int)gen_below(gen, 2);
+
+    if (other != book && view->anchored[hand] && view->ovf_levels[hand] < SHARE_STATIC &&
+        gen_below(gen, 20) == 0 && !view->stale) {
+      gen_event(event, EV_ADD, other, hand, gen_fresh_id(gen, other),
+                key_price(hand, window_end(view, hand) + 1 + gen_below(gen, 2000)), gen_quantity(gen));
+    } else if (!gen_recover(gen, other, event)) {
+      gen_mixed_normal(gen, other, 0, event);
+    }
+    if (++gen->counter >= SHARE_WARMUP)
+      gen_share_start(gen);
+    return;
+  }
+
+  if (gen->phase == 1 && gen->shadow->err_count[SDW_ERR_OVF_FULL] != gen->fill_errors)
+    gen->phase = 2;
+
+  if (gen_below(gen, 2)) {
+    gen_share_other(gen, event);
+    return;
+  }
+
+  /* Full: a few dropped events, the others trade, then a clear */
+  if (gen->phase == 2) {
+    if (gen->share_after < SHARE_DROPS) {
+      gen->share_after++;
+      gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), (int32_t)gen->books[book].mid, gen_quantity(gen));
+      return;
+    }
+    if (++gen->share_after < SHARE_AFTER / 2 || gen->books[book].clears >= MAX_CLEARS) {
+      gen_share_other(gen, event);
+      return;
+    }
+    gen_event(event, EV_CLEAR, book, 0, 0, 0, 0);
+    gen->fill_book     = (book + 1) % NUM_BOOKS;
+    gen->share_variant ^= 1;
+    gen_share_start(gen);
+    return;
+  }
+
+  if (state->stale || !state->anchored[side]) {
+    if (!gen_recover(gen, book, event))
+      gen_mixed_normal(gen, book, 0, event);
+    return;
+  }
+  end = window_end(state, side);
+
+  /* Tail of window levels that the final slide spills */
+  if (gen->share_variant && gen->share_tail < SHARE_TAIL) {
+    gen->share_tail++;
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, end - 299 + gen_below(gen, 300)),
+              gen_quantity(gen));
+    return;
+  }
+
+  /* Deep adds, then in the spill round a new best 400 to 599 ticks better */
+  if (!gen->share_variant || gen->shadow->ovf_used < OVF_ENTRIES - gen->share_margin) {
+    const level_list_t *list = &state->levels[side];
+
+    key = list->items[0].key > end ? list->items[0].key : end;
+    gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, key + 1 + gen_below(gen, FILL_STEP)),
+              gen_quantity(gen));
+    gen->fill_count++;
+    return;
+  }
+  key = level_best(&state->levels[side])->key - 400 - gen_below(gen, 200);
+  gen_event(event, EV_ADD, book, side, gen_fresh_id(gen, book), key_price(side, key), gen_quantity(gen));
+  gen->share_margin = -1;
+}
+
+/* -----------------------------------------------------------------------------
  * Clear and replay
  * -------------------------------------------------------------------------- */
 static int gen_replay_order(const void *left, const void *right)
@@ -2955,6 +3429,11 @@ static void gen_setup_books(gen_t *gen)
   gen->fill_errors  = 0;
   gen->many_clears  = 0;
   gen->quiet        = 0;
+  gen->jump_built   = 0;
+  gen->jump_planned = 0;
+  gen->jump_wait    = 0;
+  gen->jump_events  = 0;
+  gen->share_variant = 0;
   gen_replay_done(gen);
 }
 
@@ -2999,7 +3478,8 @@ void sdw_gen_init(unsigned seed, int profile)
   gen->focus_side = (int)((seed >> 4) & 1);
   gen_setup_books(gen);
 
-  if (!sliding_on && (profile == GEN_LIMIT_MOVE || profile == GEN_WALK || profile == GEN_OVF_FILL))
+  if (!sliding_on && (profile == GEN_LIMIT_MOVE || profile == GEN_WALK || profile == GEN_OVF_FILL ||
+                      profile == GEN_JUMP || profile == GEN_BAND_WALK || profile == GEN_OVF_BOOK))
     fprintf(stderr, "sdw_gen: profile %d needs sdw_model_set_sliding(1)\n", profile);
 }
 
@@ -3032,6 +3512,15 @@ void sdw_gen_next(svBitVecVal *beat)
   case GEN_RECOVERY:
   case GEN_MANY_CLEARS:
     gen_recovery(gen_main, &event);
+    break;
+  case GEN_JUMP:
+    gen_jump(gen_main, &event);
+    break;
+  case GEN_BAND_WALK:
+    gen_band_walk(gen_main, &event);
+    break;
+  case GEN_OVF_BOOK:
+    gen_ovf_book(gen_main, &event);
     break;
   default:
     gen_mixed(gen_main, &event);

@@ -71,6 +71,9 @@ extern "C" {
 #define GEN_OVF_FILL       8
 #define GEN_RECOVERY       9
 #define GEN_MANY_CLEARS    10
+#define GEN_JUMP           20
+#define GEN_BAND_WALK      21
+#define GEN_OVF_BOOK       22
 
 /* Consumer beat checks */
 #define SDW_BEAT_OK           0
@@ -119,6 +122,11 @@ int      sdw_model_ovf_occupancy(void);
 int      sdw_model_ovf_high_water(void);
 int      sdw_model_ovf_levels(int book, int side);
 unsigned sdw_model_slides(void);
+
+/* Anchor move of one side made by the last applied event: returns 1 when that
+ * side slid, with the levels it moved to or from overflow (a spill that found
+ * the store full counts) and the anchors before and after. */
+int      sdw_model_last_slide(int side, int *levels, long long *from, long long *to);
 
 /* -----------------------------------------------------------------------------
  * Consumer book

@@ -1646,6 +1646,107 @@ static void test_sliding_flows(void)
   printf("many clears: %s\n", text);
 }
 
+static void apply_simple(int type, int book, int side, uint64_t id, int32_t price, uint32_t seq)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+
+  make_beat(beat, type, book, side, id, price, 5, seq, seq);
+  sdw_model_apply(beat, record[0], record[1]);
+}
+
+/* Slides of every event, by the number of levels each moved */
+static void count_moves(unsigned seed, int profile, long events, long moves[3], long *slides)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  long        index;
+  int         side;
+
+  moves[0] = moves[1] = moves[2] = 0;
+  *slides = 0;
+  sdw_model_reset();
+  sdw_gen_init(seed, profile);
+  for (index = 0; index < events; index++) {
+    sdw_gen_next(beat);
+    sdw_model_apply(beat, record[0], record[1]);
+    for (side = 0; side < 2; side++) {
+      int       levels;
+      long long from;
+      long long to;
+
+      if (!sdw_model_last_slide(side, &levels, &from, &to))
+        continue;
+      (*slides)++;
+      moves[levels == 0 ? 0 : levels <= 4 ? 1 : 2]++;
+    }
+  }
+}
+
+static void test_slide_profiles(void)
+{
+  sweep_t run;
+  char    text[240];
+  long    moves[3];
+  long    slides;
+  int     levels;
+  long long from;
+  long long to;
+
+  sdw_model_set_sliding(1);
+
+  /* The slide query against a hand-worked worse slide that restores one level */
+  sdw_model_reset();
+  apply_simple(ADD, 0, ASK, 1, 1000, 1);
+  apply_simple(ADD, 0, ASK, 2, 1500, 2);
+  apply_simple(ADD, 0, ASK, 3, 5000, 3);
+  check(!sdw_model_last_slide(ASK, &levels, &from, &to), "slide query quiet", "an add in the window slid");
+  apply_simple(DELETE, 0, ASK, 1, 0, 4);
+  check(sdw_model_last_slide(ASK, &levels, &from, &to) && levels == 1 && from == 960 - 320 && to == 1472 - 320,
+        "slide query", "worse slide from 640 to 1,152 restoring one level");
+  check(!sdw_model_last_slide(BID, &levels, &from, &to), "slide query other side", "bid side reported a slide");
+
+  /* Jumps of 1,500 ticks on both sides of one book */
+  sweep(0x15, GEN_JUMP, 60000, &run);
+  snprintf(text, sizeof(text), "errors 0x%x, jumps %ld worse %ld better, slides %u, high water %d, guard faults %ld",
+           sdw_model_err_status(), run.move_worse, run.move_better, sdw_model_slides(),
+           sdw_model_ovf_high_water(), run.guard_faults);
+  check(sdw_model_err_status() == 0 && run.guard_faults == 0 && run.stale_faults == 0, "jump clean", text);
+  check(run.move_worse >= 300 && run.move_better >= 300, "jump moves 1,500 ticks both ways", text);
+  check(sdw_model_audit() == 0, "jump audit", "model audit reported faults");
+  printf("jump %s\n", text);
+  count_moves(0x15, GEN_JUMP, 60000, moves, &slides);
+  snprintf(text, sizeof(text), "%ld slides: %ld move nothing, %ld move 1 to 4 levels, %ld more", slides, moves[0],
+           moves[1], moves[2]);
+  check(moves[1] >= 300 && moves[2] > 0, "jump slides move a few levels", text);
+  printf("jump %s\n", text);
+
+  /* Guard-band walk over all books */
+  sweep(0x16, GEN_BAND_WALK, 300000, &run);
+  snprintf(text, sizeof(text), "errors 0x%x, slides %u, high water %d, guard faults %ld", sdw_model_err_status(),
+           sdw_model_slides(), sdw_model_ovf_high_water(), run.guard_faults);
+  check(sdw_model_err_status() == 0 && run.guard_faults == 0 && run.stale_faults == 0, "band walk clean", text);
+  check(sdw_model_slides() >= 5000 && sdw_model_ovf_high_water() < 200, "band walk slides", text);
+  check(sdw_model_audit() == 0, "band walk audit", "model audit reported faults");
+  printf("band walk %s\n", text);
+  count_moves(0x16, GEN_BAND_WALK, 300000, moves, &slides);
+  snprintf(text, sizeof(text), "%ld slides: %ld move nothing, %ld move 1 to 4 levels, %ld more", slides, moves[0],
+           moves[1], moves[2]);
+  check(moves[1] >= 2000, "band walk slides move a few levels", text);
+  printf("band walk %s\n", text);
+
+  /* One book at a time fills the store */
+  sweep(0x17, GEN_OVF_BOOK, 24000, &run);
+  snprintf(text, sizeof(text), "errors 0x%x, ERR_OVF_FULL %u, high water %d, stale faults %ld, slides %u",
+           sdw_model_err_status(), sdw_model_err_count(8), sdw_model_ovf_high_water(), run.stale_faults,
+           sdw_model_slides());
+  check(sdw_model_err_status() == 0x100 && sdw_model_err_count(8) >= 4 && sdw_model_ovf_high_water() == 256,
+        "one-book overflow fill", text);
+  check(run.stale_faults == 0 && run.guard_faults == 0, "one-book overflow fill stale only its book", text);
+  check(sdw_model_audit() == 0, "one-book overflow fill audit", "model audit reported faults");
+  printf("one-book overflow fill %s\n", text);
+}
+
 int main(void)
 {
   test_levels();
@@ -1662,6 +1763,7 @@ int main(void)
   test_consumer_snapshot();
   test_consumer_model();
   test_sliding_flows();
+  test_slide_profiles();
   sdw_model_set_sliding(0);
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
