@@ -37,6 +37,16 @@ leave in acceptance order, so one queue is kept per book. Latency is the cycle
 in which beat 0 of a record is first valid minus the cycle in which its input
 beat was accepted.
 
+The model runs with anchor sliding and the overflow store on in every test.
+After each accepted beat the testbench asks the model which sides of the
+event's book slid and how many levels each slide moved to or from overflow.
+Slide latency is the cycle in which the design's slide counter pulses for
+that book side (``sched_regs_slide`` with ``sched_regs_slide_side`` inside
+``sdw_top``) minus the accept cycle of the event after which the model slid
+it. Model slides and pulses are matched in order per book side. The build
+defines the probe only when ``sdw_top`` has these nets, and a slide test
+fails without them.
+
 Common Checks
 =============
 
@@ -61,10 +71,15 @@ Initialization          No beat is accepted before a STATUS read shows
                         INIT_DONE, nor within 8,192 cycles of reset release.
                         The beat offered since release is accepted within 2
                         cycles of the first INIT_DONE read
+Latency                 An event that slides no anchor is counted in the
+                        maximum latency, and in a test with the latency limit
+                        each one over 10 cycles is printed and fails the test,
+                        with the slides pending when it was accepted. An event
+                        that slides an anchor has no bound
 Registers at the end    Every register the model predicts (STALE, ERR_STATUS,
-                        STASH_LEVEL, EPOCH_LO, EPOCH_HI, the event counters and
-                        CNT_ERR) equals the model, and the model's own audit
-                        finds no fault
+                        OVF_LEVEL, STASH_LEVEL, EPOCH_LO, EPOCH_HI, the event
+                        counters, CNT_ERR and CNT_SLIDE) equals the model, and
+                        the model's own audit finds no fault
 Assertions              No bound checker fires
 ======================  =======================================================
 
@@ -89,7 +104,8 @@ modify_stream    3     20,000 events of the modify stream, in     Paced, latency
                        moved below the ladder on every event
 errors           4     100,000 events of the error flow, then a   Paced, latency limit. Every
                        reset and one directed case for each       error row that is built (1 to
-                       built error row, then the register rules   7, 9 and 10) is raised
+                       built error row, then the register rules   9) is raised, ERR_WINDOW
+                                                                  never
 corners          5     The directed cases of section 3.1, then a  Paced, latency limit, intended
                        reset and 5,000 events of the crossed      end state reached
                        flow
@@ -103,7 +119,39 @@ reset            8     Mixed flow, reset asserted mid-cycle with  Paced, all che
 fill             9     Fill flow until 32,768 live orders         Paced, 32,768 orders reached
                                                                   unless the model predicts
                                                                   ERR_STASH_FULL
+uc3_limit_move   21    60,000 events of the jump flow, in which   Paced, latency limit, slide
+                       the touch of one book moves 1,500 ticks    checks, at least 100 jumps
+                       worse or better in one event while the     each way and 100 slides of 1
+                       other books trade                          to 4 levels
+uc3_walk         22    300,000 events of the guard-band walk      Paced, latency limit, slide
+                       over all 16 books                          checks, at least 2,000 slides
+                                                                  and 500 of 1 to 4 levels
+ovf_fill         23    24,000 events of the one-book overflow     Paced, latency limit, slide
+                       fill. Input stops at each ERR_OVF_FULL,    checks, at least 4 fills, by
+                       and the registers are read with nothing    new levels and by a slide
+                       in flight
+slide_corners    24    The directed cases of section 3.2, then    Paced, latency limit, slide
+                       every order deleted best first             checks, intended end state
 ===============  ====  =========================================  ==============================
+
+The slide checks of the tests above are listed in the table below.
+
+======================  =======================================================
+Check                   Pass criterion
+======================  =======================================================
+Slide matching          Every model slide has one pulse of its book side, in
+                        order, and no pulse comes without one
+Slide budget            A slide that moves at most 4 levels pulses within 24
+                        cycles of the accept of its event
+Slide report            Slide count, mean and maximum latency per book side,
+                        and the maximum latency over non-sliding events, are
+                        printed
+Overflow registers      OVF_LEVEL and CNT_SLIDE equal the model at the end
+======================  =======================================================
+
+At each stop of ``ovf_fill`` the filling book must be the only stale book in
+the model and in STALE, ERR_OVF_FULL must be set, the model's high water must
+be 256, and every register must equal the model.
 
 Directed Corner Cases
 ---------------------
@@ -149,6 +197,49 @@ ERR_WINDOW and ERR_DUP_ADD) followed in the very next slot by the book's next
 event or by its clear, so the event right behind an error must be dropped and
 a stale request that reaches ingress after the clear must be ignored.
 
+Directed Slide Cases
+--------------------
+
+The directed cases of the ``slide_corners`` test are given in the table
+below. Each runs on its own book, one event every 2 cycles, and every book is
+then emptied by deletes of its best order, so every level, including the ones
+restored from overflow, shows as the touch in a record. At the end the model
+must show no error and no stale book, every case book from 1 to 11 must have
+slid at least twice, and the overflow high water must be at least 4. *A* is
+the anchor before the case's first slide.
+
+=====  =====  =================================================================
+Case   Book   Events
+=====  =====  =================================================================
+D1     0      Ladder orders of both sides, the best among them, moved 4,500 to
+              200,000 ticks beyond the window and back into the ladder
+D2     1      A worse slide that restores 3 levels, and a clear in the very
+              next slot
+D3     2      A worse slide, a better slide that spills the 3 levels back, a
+              delete of one of them, and a clear
+D4     3      A worse slide, two more events of the book, then a clear
+D5     4      Both sides slide in neighbouring events, each moving 2 levels:
+              the ask touch 240 ticks worse and the bid touch 210 better, then
+              back, then again
+R1     5      Touch at *A* + 300, next level at *A* + 700 and two levels
+              beyond the window. The touch is deleted and two adds at the old
+              touch follow at once. Then two adds at one new best price 600
+              ticks better, during a slide that spills 2 levels
+R2     6      Touch at *A* + 300, next level at *A* + 700, levels at
+              *A* + 4,148 and *A* + 4,396. Deleting the touch slides to
+              *A* + 320 and restores both into the words the slide reuses
+S2     7      Touch at *A* + 400, next at *A* + 1,500, a level at *A* + 4,496.
+              Deleting the touch restores it into the slot of *A* + 400,
+              where an order is added and deleted at once
+L1     8      Bids next to 2^31 - 1, with an anchor below -2^31 in keys
+L2     9      Asks next to 2^31 - 1, with a window end above 2^31
+L3     10     Bids next to -2^31, with keys up to 2^31
+L4     11     Asks next to -2^31, with an anchor below -2^31
+=====  =====  =================================================================
+
+Cases L1 to L4 move the touch 1,500 ticks worse and back three times, and
+L1 and L4 restore and spill 3 levels each time.
+
 Register Rules
 --------------
 
@@ -190,10 +281,13 @@ Not Covered
 
 The cases below are not checked by these tests.
 
-* Snapshots, anchor sliding and the overflow store are not built, so
-  ERR_OVF_FULL, ERR_SNAP_BUSY and the limit move of 1,500 ticks are not
-  tested. The epoch scrubber and a seventeenth clear are tested by the
-  ``ordtab`` and ``ingress`` unit tests, not at the top level.
+* Snapshots are not built, so ERR_SNAP_BUSY is not tested. The epoch
+  scrubber and a seventeenth clear are tested by the ``ordtab`` and
+  ``ingress`` unit tests, not at the top level.
+* Which level a slide holds where is seen only through records, OVF_LEVEL,
+  CNT_SLIDE and the slide pulses. The spec's exception for a record that
+  waits for a refill while a sliding side's ladder is empty is not told
+  apart from other late records.
 * CNT_REFILL depends on the implementation and is not compared. IRQ_ENABLE
   and IRQ_STATUS are checked only by the register rules of section 3.3.
 * Level contents below the ladder are seen only through records, because
@@ -202,17 +296,11 @@ The cases below are not checked by these tests.
 Planned Tests
 =============
 
-The tests below wait for anchor sliding. Their rules are in the
-specification's Anchor Sliding section.
+The tests below are not written yet. Their rules are in the specification's
+Anchor Sliding and Snapshot Walk sections.
 
 * Ladder drain during a long slide: one side holds single-order levels at
-  every key from *A* + 256 to *A* + 2,047, an add at *A* + 255 starts a slide
-  that spills 128 levels, and deletes empty the best 34 levels one per event
+  every key from *A* + 256 to *A* + 4,095, an add at *A* + 255 starts a slide
+  that spills many levels, and deletes empty the best 34 levels one per event
   while it runs. Every record must show the true best price.
-* Short-lived level during a slide: levels at keys 400 and 1,500 and an
-  overflow level at 2,448 with *A* = 0. Deleting 400 slides the anchor to
-  1,152 and restores 2,448 into slot 400, while an order is added and deleted
-  at key 400. A snapshot afterwards must still hold level 2,448.
-* The use-case tests of the requirements for the market moving: the limit
-  move of 1,500 ticks, the guard-band random walk with per-book slide
-  latency, and the overflow fill with ERR_OVF_FULL on one book only.
+* A snapshot after case S2 of section 3.2, once the snapshot walk is built.

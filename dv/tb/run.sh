@@ -20,8 +20,13 @@ declare -A seeds=(
   [burst]=7
   [reset]=8
   [fill]=9
+  [uc3_limit_move]=21
+  [uc3_walk]=22
+  [ovf_fill]=23
+  [slide_corners]=24
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
+order="$order uc3_limit_move uc3_walk ovf_fill slide_corners"
 tests=${TESTS:-$order}
 
 cd "$root"
@@ -44,6 +49,10 @@ fail_all() {
 [ -f rtl/sdw.f ] && [ -f rtl/sdw_sva.f ] || fail_all "file list missing"
 rtl_files="-f rtl/sdw.f -f rtl/sdw_sva.f"
 
+# The slide tests probe the slide counter nets of sdw_top, and fail without them
+probe=""
+grep -qw sched_regs_slide_side rtl/sdw_top.sv && probe="+define+SDW_SLIDE_PROBE"
+
 # The model object is not a make dependency of the binary, so relink always
 rm -f "$build/obj/tb_top"
 
@@ -54,7 +63,7 @@ gcc -O2 -std=gnu11 -Wall -DSDW_DPI -I"$vroot/include/vltstd" -Idv/model \
 if ! verilator --binary --timing -j "$jobs" --assert \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
   --top-module tb_top -Mdir "$build/obj" -o tb_top -MAKEFLAGS "OPT_FAST=-O2" \
-  $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
+  $probe $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
   > "$build/logs/build.log" 2>&1; then
   grep -m 20 '%Error' "$build/logs/build.log"
   fail_all "build failed, see $build/logs/build.log"

@@ -31,6 +31,15 @@ package sdw_tb_pkg;
     output int unsigned     set1
   );
   import "DPI-C" function void sdw_model_set_sliding(input int on);
+  import "DPI-C" function int sdw_model_last_slide(
+    input  int     side,
+    output int     levels,
+    output longint from_anchor,
+    output longint to_anchor
+  );
+  import "DPI-C" function int sdw_model_ovf_occupancy();
+  import "DPI-C" function int sdw_model_ovf_high_water();
+  import "DPI-C" function int unsigned sdw_model_slides();
   import "DPI-C" function void sdw_gen_init(input int unsigned seed, input int profile);
   import "DPI-C" function void sdw_gen_next(output bit [BeatW-1:0] beat);
 
@@ -44,7 +53,15 @@ package sdw_tb_pkg;
   localparam int GenCrossed      = 4;
   localparam int GenFill         = 5;
 
+  localparam int GenJump         = 20;
+  localparam int GenBandWalk     = 21;
+  localparam int GenOvfBook      = 22;
+
   localparam int LatencyLimit    = 10;
+  localparam int SlideLimit      = 24;
+  localparam int JumpTicks       = 1500;
+  localparam int SlideSmallMoves = 4;
+  localparam int LateReportLimit = 1000;
   localparam int MaxLiveOrders   = 32768;
   localparam int CaseReportLimit = 8;
 
@@ -167,7 +184,19 @@ package sdw_tb_pkg;
     int             beats;
     longint         accept_cycle;
     longint         index;
+    bit [1:0]       slid;           // sides whose anchor the model moved
+    longint         behind_slide;   // pending slide of its book, or -1
+    int             slides_pending; // pending slides of all books
   } expect_t;
+
+  // Anchor move predicted by the model, waiting for its pulse
+  typedef struct {
+    longint accept_cycle;
+    longint index;
+    int     levels;
+    longint from_anchor;
+    longint to_anchor;
+  } slide_t;
 
   // ---------------------------------------------------------------------------
   // Scoreboard
@@ -181,17 +210,77 @@ package sdw_tb_pkg;
     int          max_latency;
     longint      records;
 
+    // Slides: model moves against pulses of the design's slide counter
+    bit          check_slides;
+    slide_t      slides_due[NumBookSides][$];
+    longint      slide_count[NumBookSides];
+    longint      slide_small[NumBookSides];
+    longint      slide_sum[NumBookSides];
+    int          slide_max[NumBookSides];
+    int          slide_small_max[NumBookSides];
+    longint      slide_over;
+    longint      slide_extra;
+    longint      model_slide_count[NumBookSides];
+    int          max_slide_record_latency;
+    longint      model_slides;
+    longint      model_small_moves;
+    longint      model_large_moves;
+    longint      jumps_worse;
+    longint      jumps_better;
+    bit [BeatW-1:0] last_top[NumBooks];
+    longint      ovf_full_events;
+    int          ovf_full_book;
+    longint      ovf_full_index;
+    bit          ovf_full_slid;
+    longint      late_count;
+    longint      late_behind;
+    longint      late_other;
+    longint      late_quiet;
+
     function new(int unsigned seed_value);
       seed          = seed_value;
       check_latency = 1'b1;
+      check_slides  = 1'b0;
       flush();
       failures      = 0;
       max_latency   = 0;
       records       = 0;
+      max_slide_record_latency = 0;
+      late_count    = 0;
+      late_behind   = 0;
+      late_other    = 0;
+      late_quiet    = 0;
+      slide_over    = 0;
+      slide_extra   = 0;
+      model_slides      = 0;
+      model_small_moves = 0;
+      model_large_moves = 0;
+      jumps_worse       = 0;
+      jumps_better      = 0;
+      ovf_full_events   = 0;
+      ovf_full_book     = -1;
+      ovf_full_index    = -1;
+      ovf_full_slid     = 1'b0;
+      for (int b = 0; b < NumBooks; b++) last_top[b] = '0;
+      for (int i = 0; i < NumBookSides; i++) begin
+        slide_count[i]       = 0;
+        slide_small[i]       = 0;
+        slide_sum[i]         = 0;
+        slide_max[i]         = 0;
+        slide_small_max[i]   = 0;
+        model_slide_count[i] = 0;
+      end
     endfunction
 
     function void flush();
       for (int b = 0; b < NumBooks; b++) pending[b].delete();
+      for (int i = 0; i < NumBookSides; i++) slides_due[i].delete();
+    endfunction
+
+    function int slides_outstanding();
+      int total = 0;
+      for (int i = 0; i < NumBookSides; i++) total += slides_due[i].size();
+      return total;
     endfunction
 
     function int outstanding();
@@ -207,7 +296,8 @@ package sdw_tb_pkg;
 
     // Model step on every accepted input beat
     function void accept(bit [BeatW-1:0] beat, longint cycle, longint index);
-      expect_t entry;
+      expect_t     entry;
+      int unsigned ovf_full_before = sdw_model_err_count(ErrOvfFull);
       entry.event_beat   = beat;
       entry.beats        = sdw_model_apply(beat, entry.beat0, entry.beat1);
       entry.accept_cycle = cycle;
@@ -216,7 +306,122 @@ package sdw_tb_pkg;
         fail($sformatf("event=%0d model returned %0d beats", index, entry.beats));
         entry.beats = 1;
       end
+      note_slides(entry, int'(beat[11:8]));
+      note_jumps(entry.beat0, int'(beat[11:8]));
+      if (sdw_model_err_count(ErrOvfFull) != ovf_full_before) begin
+        ovf_full_events++;
+        ovf_full_book  = int'(beat[11:8]);
+        ovf_full_index = index;
+        ovf_full_slid  = entry.slid != 0;
+      end
       pending[beat[11:8]].push_back(entry);
+    endfunction
+
+    // Touch moves of exactly JumpTicks, from the expected records
+    function void note_jumps(bit [BeatW-1:0] top_beat, int book);
+      top_record_t previous = top_record_t'(last_top[book]);
+      top_record_t current  = top_record_t'(top_beat);
+      longint      step;
+      if (previous.bid_valid && current.bid_valid) begin
+        step = longint'($signed(previous.bid_price)) - longint'($signed(current.bid_price));
+        if (step == JumpTicks) jumps_worse++;
+        if (step == -JumpTicks) jumps_better++;
+      end
+      if (previous.ask_valid && current.ask_valid) begin
+        step = longint'($signed(current.ask_price)) - longint'($signed(previous.ask_price));
+        if (step == JumpTicks) jumps_worse++;
+        if (step == -JumpTicks) jumps_better++;
+      end
+      last_top[book] = top_beat;
+    endfunction
+
+    // Slides of the event just applied, and what was sliding when it came
+    function void note_slides(ref expect_t entry, input int book);
+      slide_t move;
+      int     slot;
+      entry.slid           = '0;
+      entry.behind_slide   = -1;
+      entry.slides_pending = slides_outstanding();
+      for (int side = 0; side < 2; side++) begin
+        slot = 2 * book + side;
+        if (slides_due[slot].size() != 0 &&
+            (entry.behind_slide < 0 || slides_due[slot][0].index < entry.behind_slide))
+          entry.behind_slide = slides_due[slot][0].index;
+      end
+      for (int side = 0; side < 2; side++) begin
+        if (sdw_model_last_slide(side, move.levels, move.from_anchor, move.to_anchor) == 0)
+          continue;
+        slot                = 2 * book + side;
+        move.accept_cycle   = entry.accept_cycle;
+        move.index          = entry.index;
+        entry.slid[side]    = 1'b1;
+        model_slide_count[slot]++;
+        model_slides++;
+        if (move.levels > SlideSmallMoves) model_large_moves++;
+        else if (move.levels > 0) model_small_moves++;
+        slides_due[slot].push_back(move);
+      end
+    endfunction
+
+    // One pulse of the design's slide counter, named by its book side
+    function void slide_pulse(int slot, longint cycle);
+      slide_t move;
+      int     latency;
+      if (!check_slides) return;
+      if (slides_due[slot].size() == 0) begin
+        slide_extra++;
+        fail($sformatf("slide pulse of book=%0d side=%0d at cycle %0d with no slide due", slot / 2,
+                       slot % 2, cycle));
+        return;
+      end
+      move    = slides_due[slot].pop_front();
+      latency = int'(cycle - move.accept_cycle);
+      slide_count[slot]++;
+      slide_sum[slot] += latency;
+      if (latency > slide_max[slot]) slide_max[slot] = latency;
+      if (move.levels <= SlideSmallMoves) begin
+        slide_small[slot]++;
+        if (latency > slide_small_max[slot]) slide_small_max[slot] = latency;
+        if (latency > SlideLimit) begin
+          slide_over++;
+          fail($sformatf("slide of book=%0d side=%0d after event=%0d moved %0d levels, anchor %0d to %0d, took %0d cycles",
+                         slot / 2, slot % 2, move.index, move.levels, move.from_anchor,
+                         move.to_anchor, latency));
+        end
+      end
+    endfunction
+
+    function void slide_summary();
+      longint total = 0;
+      longint few   = 0;
+      longint due   = 0;
+      int     worst = 0;
+      int     worst_small = 0;
+      $display("INFO slides: book side    model  pulsed  <=4 lvl   mean   max  max<=4");
+      for (int i = 0; i < NumBookSides; i++) begin
+        total += slide_count[i];
+        few   += slide_small[i];
+        due   += slides_due[i].size();
+        if (slide_max[i] > worst) worst = slide_max[i];
+        if (slide_small_max[i] > worst_small) worst_small = slide_small_max[i];
+        if (model_slide_count[i] == 0) continue;
+        $display("INFO slides: %4d %4s %8d %7d %8d %6.1f %5d %7d", i / 2, i % 2 != 0 ? "ask" : "bid",
+                 model_slide_count[i], slide_count[i], slide_small[i],
+                 slide_count[i] != 0 ? real'(slide_sum[i]) / real'(slide_count[i]) : 0.0,
+                 slide_max[i], slide_small_max[i]);
+      end
+      $display("INFO slides: %0d matched, %0d of at most %0d levels, %0d over %0d cycles, %0d never pulsed, %0d unexpected pulses, max %0d cycles, max %0d cycles at most %0d levels",
+               total, few, SlideSmallMoves, slide_over, SlideLimit, due, slide_extra, worst,
+               worst_small, SlideSmallMoves);
+      $display("INFO latency: max %0d cycles over events that slide no anchor, max %0d over sliding events, %0d late (%0d behind a slide of their book, %0d while another book slid, %0d with no slide pending)",
+               max_latency, max_slide_record_latency, late_count, late_behind, late_other,
+               late_quiet);
+      if (due != 0) begin
+        for (int i = 0; i < NumBookSides; i++)
+          if (slides_due[i].size() != 0)
+            fail($sformatf("slide of book=%0d side=%0d after event=%0d never pulsed (%0d due)",
+                           i / 2, i % 2, slides_due[i][0].index, slides_due[i].size()));
+      end
     endfunction
 
     function void report_case(string reason, expect_t entry, bit [BeatW-1:0] actual[$]);
@@ -253,10 +458,35 @@ package sdw_tb_pkg;
       if (same && entry.beats == 2) same = beats[1] == entry.beat1;
       if (!same) report_case("record mismatch", entry, beats);
 
+      // An event that slides an anchor has no latency bound
       latency = int'(first_valid_cycle - entry.accept_cycle);
-      if (latency > max_latency) max_latency = latency;
-      if (check_latency && latency > LatencyLimit)
-        report_case($sformatf("latency %0d cycles", latency), entry, beats);
+      if (entry.slid != 0) begin
+        if (latency > max_slide_record_latency) max_slide_record_latency = latency;
+      end else begin
+        if (latency > max_latency) max_latency = latency;
+        if (check_latency && latency > LatencyLimit) late(entry, latency, beats);
+      end
+    endfunction
+
+    // Every late record is listed with what was sliding when it was accepted
+    function void late(expect_t entry, int latency, bit [BeatW-1:0] beats[$]);
+      string cause;
+      late_count++;
+      if (entry.behind_slide >= 0) begin
+        late_behind++;
+        cause = $sformatf("behind the slide of its book after event=%0d", entry.behind_slide);
+      end else if (entry.slides_pending != 0) begin
+        late_other++;
+        cause = $sformatf("no slide of its book pending, %0d slides of other books pending",
+                          entry.slides_pending);
+      end else begin
+        late_quiet++;
+        cause = "no slide pending";
+      end
+      if (late_count <= LateReportLimit)
+        $display("LATE seed=%0d event=%0d book=%0d type=%0d latency=%0d cause: %s", seed,
+                 entry.index, entry.event_beat[11:8], entry.event_beat[2:0], latency, cause);
+      report_case($sformatf("latency %0d cycles, %s", latency, cause), entry, beats);
     endfunction
 
   endclass

@@ -939,6 +939,11 @@ module tb_top;
           fail($sformatf("fill reached only %0d live orders", sdw_model_live_orders()));
       end
 
+      "uc3_limit_move": test_uc3_limit_move(events > 0 ? events : 60_000);
+      "uc3_walk":       test_uc3_walk(events > 0 ? events : 300_000);
+      "ovf_fill":       test_ovf_fill(events > 0 ? events : 24_000);
+      "slide_corners":  test_slide_corners();
+
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
