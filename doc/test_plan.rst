@@ -132,6 +132,11 @@ ovf_fill         23    24,000 events of the one-book overflow     Paced, latency
                        in flight
 slide_corners    24    The directed cases of section 3.2, then    Paced, latency limit, slide
                        every order deleted best first             checks, intended end state
+slide_drain      25    Review case S1: 81 levels at the touch     Paced, latency limit, slide
+                       and 128 at the far end of the window, an   checks, a slide of 128 levels
+                       add 65 ticks better that spills the 128,
+                       the best 34 levels deleted one per event
+                       while it runs, then every order deleted
 ===============  ====  =========================================  ==============================
 
 The slide checks of the tests above are listed in the table below.
@@ -296,11 +301,7 @@ The cases below are not checked by these tests.
 Planned Tests
 =============
 
-The tests below are not written yet. Their rules are in the specification's
+The test below is not written yet. Its rules are in the specification's
 Anchor Sliding and Snapshot Walk sections.
 
-* Ladder drain during a long slide: one side holds single-order levels at
-  every key from *A* + 256 to *A* + 4,095, an add at *A* + 255 starts a slide
-  that spills many levels, and deletes empty the best 34 levels one per event
-  while it runs. Every record must show the true best price.
 * A snapshot after case S2 of section 3.2, once the snapshot walk is built.

@@ -24,9 +24,10 @@ declare -A seeds=(
   [uc3_walk]=22
   [ovf_fill]=23
   [slide_corners]=24
+  [slide_drain]=25
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
-order="$order uc3_limit_move uc3_walk ovf_fill slide_corners"
+order="$order uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
 tests=${TESTS:-$order}
 
 cd "$root"

@@ -943,6 +943,7 @@ module tb_top;
       "uc3_walk":       test_uc3_walk(events > 0 ? events : 300_000);
       "ovf_fill":       test_ovf_fill(events > 0 ? events : 24_000);
       "slide_corners":  test_slide_corners();
+      "slide_drain":    test_slide_drain();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -405,3 +405,32 @@ task automatic test_slide_corners();
   if (sdw_model_err_status() != 0 || model_stale_bits() != 0 || sdw_model_ovf_high_water() < 4)
     fail("directed slide cases did not reach their intended state");
 endtask
+
+// -----------------------------------------------------------------------------
+// Ladder drain during a long slide
+// -----------------------------------------------------------------------------
+// Review case S1: an add 65 ticks better than the guard band spills the 128
+// levels at the far end of the window, and the best 34 levels are deleted one
+// per event while the spill runs.
+task automatic test_slide_drain();
+  longint anchor = 64 * 12_000 - AnchorOffset;
+  int     serial = 1000;
+
+  slide_test_begin();
+  sc_add(0, 1, 340, int'(anchor + 340));
+  for (int offset = 320; offset <= 400; offset++)
+    if (offset != 340) sc_add(0, 1, offset, int'(anchor + offset));
+  for (longint key = anchor + WindowKeys - 128; key < anchor + WindowKeys; key++)
+    sc_add(0, 1, serial++, int'(key));
+  sc_add(0, 0, serial++, int'(anchor - 1000));
+  sc_add(0, 1, 255, int'(anchor + 255));
+  sc_delete(0, 255);
+  for (int offset = 320; offset < 320 + LadderDepth - 1; offset++) sc_delete(0, offset);
+  sc_drain(0);
+  restart(SourceDirected, 0, 0, 0);
+  wait_drained();
+  check_registers_against_model();
+  slide_test_end();
+  if (scoreboard.model_large_moves == 0 || sdw_model_ovf_high_water() < 128)
+    fail("the add did not start a slide that spills 128 levels");
+endtask
