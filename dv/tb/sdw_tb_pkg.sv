@@ -39,7 +39,6 @@ package sdw_tb_pkg;
   );
   import "DPI-C" function int sdw_model_ovf_occupancy();
   import "DPI-C" function int sdw_model_ovf_high_water();
-  import "DPI-C" function int unsigned sdw_model_slides();
   import "DPI-C" function void sdw_gen_init(input int unsigned seed, input int profile);
   import "DPI-C" function void sdw_gen_next(output bit [BeatW-1:0] beat);
 
@@ -261,7 +260,6 @@ package sdw_tb_pkg;
       ovf_full_book     = -1;
       ovf_full_index    = -1;
       ovf_full_slid     = 1'b0;
-      for (int b = 0; b < NumBooks; b++) last_top[b] = '0;
       for (int i = 0; i < NumBookSides; i++) begin
         slide_count[i]       = 0;
         slide_small[i]       = 0;
@@ -275,6 +273,7 @@ package sdw_tb_pkg;
     function void flush();
       for (int b = 0; b < NumBooks; b++) pending[b].delete();
       for (int i = 0; i < NumBookSides; i++) slides_due[i].delete();
+      for (int b = 0; b < NumBooks; b++) last_top[b] = '0;
     endfunction
 
     function int slides_outstanding();
