@@ -109,3 +109,29 @@ reasoning or by a probe. Each line gives the reason.
      - In this design no event waits once started, so there is nothing to
        buffer. A buffer is needed once anchor sliding can hold an event's
        store part.
+   * - K15
+     - The slide tests ``uc3_limit_move``, ``uc3_walk``, ``ovf_fill``,
+       ``slide_corners`` and ``slide_drain`` fail.
+     - Anchor sliding is not built (K1), so ``sdw_top`` has no slide counter
+       nets to probe, CNT_SLIDE and OVF_LEVEL read 0, and events that the
+       model moves across a window are dropped with ERR_WINDOW or kept in
+       the wrong place.
+   * - K16
+     - ``drain``, ``modify_stream`` and ``errors`` fail with anchor sliding
+       on in the model.
+     - Their flows move the touch out of the guard band or place levels
+       beyond the window, which the model now slides and stores in overflow
+       while the design raises ERR_WINDOW or misses CNT_SLIDE.
+   * - K17
+     - A late record's cause is inferred, not observed.
+     - The slide tests list every record over 10 cycles with the slides of
+       its own and of other books pending when it was accepted. The
+       specification's exception for a record that waits for a refill while
+       a sliding side's ladder is empty is not told apart, so such a record
+       fails the test.
+   * - K18
+     - Slide latency is measured at an internal net.
+     - The slide tests take the end of a slide from the pulse of
+       ``sched_regs_slide`` inside ``sdw_top``, not from a port, and match
+       pulses to the model's slides in order per book side. A design that
+       merges or splits anchor moves fails the match and CNT_SLIDE.
