@@ -24,13 +24,13 @@ package sdw_tb_pkg;
   import "DPI-C" function void sdw_model_err_clear(input int unsigned mask);
   import "DPI-C" function void sdw_model_counter_clear();
   import "DPI-C" function int sdw_model_audit();
+  import "DPI-C" function void sdw_model_set_sliding(input int on);
   import "DPI-C" function void sdw_model_hash(
     input  int              book,
     input  longint unsigned order_id,
     output int unsigned     set0,
     output int unsigned     set1
   );
-  import "DPI-C" function void sdw_model_set_sliding(input int on);
   import "DPI-C" function int sdw_model_last_slide(
     input  int     side,
     output int     levels,
@@ -83,8 +83,8 @@ package sdw_tb_pkg;
   localparam logic [ApbDataW-1:0] IdValue         = 32'h5344_5742;
   localparam logic [ApbDataW-1:0] VersionValue    = 32'h0001_0000;
 
-  // Error rows that exist today. The snapshot is not built, and ERR_WINDOW
-  // is never raised once anchors slide.
+  // Error rows that exist today; the snapshot is not built and ERR_WINDOW is
+  // never raised once the overflow store is connected
   localparam logic [NumErrors-1:0] BuiltErrors    = 12'b0011_1111_1110;
 
   // ---------------------------------------------------------------------------
