@@ -130,10 +130,10 @@ ovf_fill         23    24,000 events of the one-book overflow     Paced, latency
                        fill. Input stops at each ERR_OVF_FULL,    checks, at least 4 fills, by
                        and the registers are read with nothing    new levels and by a slide
                        in flight
-slide_corners    24    The directed cases of section 3.2, then    Paced, latency limit, slide
-                       every order deleted best first             checks, intended end state
-slide_drain      25    Review case S1: 81 levels at the touch     Paced, latency limit, slide
-                       and 128 at the far end of the window, an   checks, a slide of 128 levels
+slide_corners    24    The directed cases of section 3.2, then    Latency limit, slide checks,
+                       every order deleted best first             intended end state
+slide_drain      25    Review case S1: 81 levels at the touch     Latency limit, slide checks,
+                       and 128 at the far end of the window, an   a slide of 128 levels
                        add 65 ticks better that spills the 128,
                        the best 34 levels deleted one per event
                        while it runs, then every order deleted
@@ -153,6 +153,11 @@ Slide report            Slide count, mean and maximum latency per book side,
                         printed
 Overflow registers      OVF_LEVEL and CNT_SLIDE equal the model at the end
 ======================  =======================================================
+
+The directed slide tests offer one beat every 2 cycles but are not paced,
+because their traffic is one book at a time and the specification lets a
+book that moves levels hold its beats and, once the hold buffer is full, the
+input. Their held-off cycles are printed in the result line.
 
 At each stop of ``ovf_fill`` the filling book must be the only stale book in
 the model and in STALE, ERR_OVF_FULL must be set, the model's high water must

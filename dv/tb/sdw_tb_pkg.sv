@@ -383,6 +383,10 @@ package sdw_tb_pkg;
         if (latency > slide_small_max[slot]) slide_small_max[slot] = latency;
         if (latency > SlideLimit) begin
           slide_over++;
+          if (slide_over <= LateReportLimit)
+            $display("SLOW seed=%0d event=%0d book=%0d side=%0d levels=%0d anchor %0d to %0d latency=%0d",
+                     seed, move.index, slot / 2, slot % 2, move.levels, move.from_anchor,
+                     move.to_anchor, latency);
           fail($sformatf("slide of book=%0d side=%0d after event=%0d moved %0d levels, anchor %0d to %0d, took %0d cycles",
                          slot / 2, slot % 2, move.index, move.levels, move.from_anchor,
                          move.to_anchor, latency));

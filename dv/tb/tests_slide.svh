@@ -378,8 +378,12 @@ function automatic void case_price_limit(int book, int side, int touch_price, in
   sc_delete(book, 0);
 endfunction
 
+// The directed slide tests drive one book at a time, so a slide that holds
+// that book fills the hold buffer and may hold off the input, as the
+// specification allows. Held-off cycles are counted, not failed.
 task automatic test_slide_corners();
   slide_test_begin();
+  check_stalls = 1'b0;
   case_modify_beyond(0);
   case_clear_during_slide(1, 0);
   case_clear_during_slide(2, 1);
@@ -417,6 +421,7 @@ task automatic test_slide_drain();
   int     serial = 1000;
 
   slide_test_begin();
+  check_stalls = 1'b0;
   sc_add(0, 1, 340, int'(anchor + 340));
   for (int offset = 320; offset <= 400; offset++)
     if (offset != 340) sc_add(0, 1, offset, int'(anchor + offset));
