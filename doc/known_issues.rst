@@ -19,14 +19,15 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - Events of a book whose slide moves levels lose the 10-cycle bound.
-     - The book is blocked while the move engine works on it, and its beats
-       wait in the ingress hold buffer. Events of other books keep their
-       bound. A slide with nothing to move keeps the bound for every event.
-       In the level pipeline unit test (``make test``, seeds 1 to 3) an engine
-       slide that moved at most 4 levels took up to 36 cycles from its S+6
-       decision to the anchor switch, against the requirements' 24 cycles
-       from the trigger. A spill of about 40 levels took 394 cycles.
+     - A slide that has levels to move stops every book, and events accepted
+       meanwhile lose the 10-cycle bound.
+     - Until ingress holds the beats of one book, the move engine stops every
+       event start through the ingress room signal and runs once no event is
+       in flight. The per-book block is an output of the scheduler but is not
+       connected. A slide with nothing to move keeps the bound. The move
+       engine handles one level in about 4 cycles after a wait of about 12
+       cycles, so a slide of 4 levels ends about 30 cycles after its trigger
+       against the requirements' 24.
    * - K2
      - Refills do not search the overflow store.
      - A refill that finds the window exhausted while the side still has
@@ -85,11 +86,12 @@ reasoning or by a probe. Each line gives the reason.
        record was exact. Level 32 itself is always refilled
        at once from the reserve in these runs.
    * - K8
-     - The snapshot walk's scheduler ports are tied off.
-     - The scheduler's find-next, level read, overflow find, anchor, busy and
-       block ports for the walk are tied to 0 or left open in ``sdw_top``
-       until the walk in egress drives them, and so is the walk's busy and
-       done input of the register block.
+     - OVF_LEVEL and CNT_SLIDE read 0, and the snapshot walk's scheduler
+       ports are tied off.
+     - The scheduler drives ``sched_regs_slide`` and ``sched_regs_slide_side``
+       and the overflow store drives its occupancy and high water, but the
+       register block has no ports for them yet. The snapshot clients of the
+       scheduler are tied to 0 in ``sdw_top`` until the walk is built.
    * - K9
      - Order-table entries of events behind an event that finds the
        overflow store full.
@@ -110,10 +112,11 @@ reasoning or by a probe. Each line gives the reason.
      - The order count field is 16 bits.
    * - K13
      - Review cases S1 and S2 (the ladder draining during a slide, and a
-       short-lived level during a slide) are not tested at the top level.
-     - The level pipeline unit test runs slides under random traffic and two
-       directed spreads of 60 levels, but no top-level test aims at these
-       cases.
+       short-lived level during a slide) are tested at the top level only
+       through records.
+     - ``slide_drain`` and case S2 of ``slide_corners`` check every record
+       and then empty the book so that every level shows as the touch. A
+       snapshot check waits for the walk.
    * - K14
      - Books overtake one another only behind a parked record.
      - No event waits once started. A record is parked only when its event
@@ -141,26 +144,44 @@ reasoning or by a probe. Each line gives the reason.
        level store read, the S+6 fast path test with its 33-bit subtracts, and
        the overflow op valid, which depends on the event's commit.
    * - K19
-     - The top-level ``errors`` test lists ERR_OVF_FULL as built, but its
-       traffic does not fill the overflow store.
-     - The test needs a case that fills the 256 entries. Until then the row
-       is reported as never raised.
+     - The directed part of the ``errors`` test holds the input.
+     - Its window cases now slide, and with the traffic of one book at a
+       time the hold buffer fills, so ``s_axis_tready`` falls for 20
+       cycles and the paced test fails. ERR_OVF_FULL is raised by a directed
+       fill of the store and ERR_WINDOW is never raised.
    * - K20
-     - OVF_LEVEL's high water can exceed the model's. The ``errors`` test
-       (seed 4) reads 0x0002_0000 where the model gives 0x0001_0000.
-     - The model takes the high water once per event, after the event's
-       slide. The store counts every cycle, so a level that an event creates
-       deeper than the window and its own slide then restores is counted. A
-       modify that moves the touch order beyond the window does this.
+     - The slide tests ``uc3_limit_move``, ``uc3_walk``, ``ovf_fill``,
+       ``slide_corners`` and ``slide_drain`` fail.
+     - Run on the merged scheduler with every register starting at 0
+       (``+verilator+rand+reset+0``), every record of ``uc3_limit_move``,
+       ``slide_corners`` and ``slide_drain`` equals the model, and
+       ``uc3_limit_move`` matches all 790 slides to pulses in order. The
+       tests fail on the slide budget (716 of 740 slides of at most 4 levels
+       over 24 cycles, at most 75), on 766 late records of events that slide
+       nothing (at most 84 cycles, 507 of them in books that were not
+       sliding), on held-off input, and on OVF_LEVEL and CNT_SLIDE (K8).
+       ``slide_corners`` sees 31 pulses for 74 model slides. ``ovf_fill``
+       misses the stale flag on the record of a spill that fills the store
+       (events 5,960 and 12,963). ``uc3_walk`` stops on the bound checker
+       ``ovf_deeper_than_window`` after about 364,000 cycles.
+   * - K23
+     - The merged design depends on its initial state.
+     - From random initial state, as every top-level test runs, the first
+       events of several books never get a record and the input stops
+       within 40 events (``uc1_mixed`` seed 1: the add of book 9 accepted
+       at cycle 8,212). From an all-zero state 3,000 events of
+       ``uc1_mixed`` pass. OVF_LEVEL, CNT_SLIDE and SNAP_STATUS read nonzero
+       values without any cause, so they are not reset either.
    * - K21
-     - ``sdw_sched.sv`` holds more than 600 lines of logic.
-     - The event path, the overflow port, the level totals, the stale
-       requests and the anchors are in one module. The slide engine, held
-       writes and parked records are already split out.
+     - A late record's cause is inferred, not observed.
+     - The slide tests list every record over 10 cycles with the slides of
+       its own and of other books pending when it was accepted. The
+       specification's exception for a record that waits for a refill while
+       a sliding side's ladder is empty is not told apart, so such a record
+       fails the test.
    * - K22
-     - A held write drains only into the level store.
-     - An entry whose key lies deeper than the new window after the slide
-       waits for ever, and the level is then held only by the ladder. This
-       happens when a second add moves the touch more than a window better
-       before the first held write has drained, a few cycles. No test reaches
-       it and no check asserts it.
+     - Slide latency is measured at an internal net.
+     - The slide tests take the end of a slide from the pulse of
+       ``sched_regs_slide`` inside ``sdw_top``, not from a port, and match
+       pulses to the model's slides in order per book side. A design that
+       merges or splits anchor moves fails the match and CNT_SLIDE.

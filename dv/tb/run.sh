@@ -30,10 +30,16 @@ declare -A seeds=(
   [many_clears]=17
   [sliding_cases]=18
   [ovf_recovery]=19
+  [uc3_limit_move]=21
+  [uc3_walk]=22
+  [ovf_fill]=23
+  [slide_corners]=24
+  [slide_drain]=25
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
 order+=" snapshot sliding_cases ovf_recovery"
+order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
 tests=${TESTS:-$order}
 
 cd "$root"
@@ -56,6 +62,9 @@ fail_all() {
 [ -f rtl/sdw.f ] && [ -f rtl/sdw_sva.f ] || fail_all "file list missing"
 rtl_files="-f rtl/sdw.f -f rtl/sdw_sva.f"
 
+# The slide tests probe the slide counter nets of sdw_top
+probe="+define+SDW_SLIDE_PROBE"
+
 # The model object is not a make dependency of the binary, so relink always
 rm -f "$build/obj/tb_top"
 
@@ -66,7 +75,7 @@ gcc -O2 -std=gnu11 -Wall -DSDW_DPI -I"$vroot/include/vltstd" -Idv/model \
 if ! verilator --binary --timing -j "$jobs" --assert \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
   --top-module tb_top -Mdir "$build/obj" -o tb_top -MAKEFLAGS "OPT_FAST=-O2" \
-  $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
+  $probe $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
   > "$build/logs/build.log" 2>&1; then
   grep -m 20 '%Error' "$build/logs/build.log"
   fail_all "build failed, see $build/logs/build.log"

@@ -850,6 +850,8 @@ module tb_top;
     check_registers_against_model();
   endtask
 
+  `include "tests_slide.svh"
+
   initial begin
     longint events;
 
@@ -881,6 +883,7 @@ module tb_top;
         run_generated(GenErrors, events > 0 ? events : 100_000);
         error_rows();
         late_error_rows();
+        overflow_full_row(9);
         restart(SourceDirected, 0, 0, 0);
         wait_drained();
         check_registers_against_model();
@@ -958,6 +961,11 @@ module tb_top;
       "snapshot":       snapshot_test();
       "sliding_cases":  sliding_cases_test();
       "ovf_recovery":   ovf_recovery_test(events > 0 ? events : 100_000);
+      "uc3_limit_move": test_uc3_limit_move(events > 0 ? events : 60_000);
+      "uc3_walk":       test_uc3_walk(events > 0 ? events : 300_000);
+      "ovf_fill":       test_ovf_fill(events > 0 ? events : 24_000);
+      "slide_corners":  test_slide_corners();
+      "slide_drain":    test_slide_drain();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
