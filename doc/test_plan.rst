@@ -119,7 +119,6 @@ reset            8     Mixed flow, reset asserted mid-cycle with  Paced, all che
 fill             9     Fill flow until 32,768 live orders         Paced, 32,768 orders reached
                                                                   unless the model predicts
                                                                   ERR_STASH_FULL
-<<<<<<< ours
 recovery         10    300,000 events of the recovery flow, then  Paced, latency limit, at least
                        a readback of every book                   20 clears
 stash_recovery   11    Recovery flow on books 0 to 13 with an     Paced, latency limit. Book 14
@@ -143,10 +142,6 @@ sliding_cases    18    Sides whose window empties while overflow  Paced, latency
                        behind better-price slides, sliding on
 ovf_recovery     19    100,000 events of the overflow fill flow,  Paced, latency limit,
                        sliding on, then a readback                ERR_OVF_FULL raised
-===============  ====  =========================================  ==============================
-
-Every test also measures the refill time of section 3.7.
-=======
 uc3_limit_move   21    60,000 events of the jump flow, in which   Paced, latency limit, slide
                        the touch of one book moves 1,500 ticks    checks, at least 100 jumps
                        worse or better in one event while the     each way and 100 slides of 1
@@ -166,6 +161,8 @@ slide_drain      25    Review case S1: 81 levels at the touch     Latency limit,
                        the best 34 levels deleted one per event
                        while it runs, then every order deleted
 ===============  ====  =========================================  ==============================
+
+Every test also measures the refill time of section 3.7.
 
 The slide checks of the tests above are listed in the table below.
 
@@ -190,7 +187,6 @@ input. Their held-off cycles are printed in the result line.
 At each stop of ``ovf_fill`` the filling book must be the only stale book in
 the model and in STALE, ERR_OVF_FULL must be set, the model's high water must
 be 256, and every register must equal the model.
->>>>>>> theirs
 
 Directed Corner Cases
 ---------------------
@@ -431,20 +427,10 @@ Not Covered
 
 The cases below are not checked by these tests.
 
-<<<<<<< ours
-* Anchor sliding and the overflow store are not built, so ERR_OVF_FULL, a
-  full overflow store under traffic, a side that slides to its first overflow
-  level and a clear racing a slide are not tested. The ``snapshot`` test is
-  written but fails until the walk is built.
-=======
-* Snapshots are not built, so ERR_SNAP_BUSY is not tested. The epoch
-  scrubber and a seventeenth clear are tested by the ``ordtab`` and
-  ``ingress`` unit tests, not at the top level.
 * Which level a slide holds where is seen only through records, OVF_LEVEL,
   CNT_SLIDE and the slide pulses. The spec's exception for a record that
   waits for a refill while a sliding side's ladder is empty is not told
   apart from other late records.
->>>>>>> theirs
 * CNT_REFILL depends on the implementation and is not compared. IRQ_ENABLE
   and IRQ_STATUS are checked only by the register rules of section 3.2.
 * Level contents below the ladder are seen only through records and the
