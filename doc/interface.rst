@@ -199,7 +199,8 @@ Kind        Bits      Field        Description
 ==========  ========  ===========  =============================================
 3 begin     2:0       kind         3
             10:7      book
-            63:32     sequence     Sequence of the book's last accepted event
+            63:32     sequence     Sequence of the book's last event record
+                                   before it in the stream
 4 level     2:0       kind         4
             6         side
             10:7      book
@@ -420,32 +421,68 @@ No events                                       8,196 to 8,762
 Snapshot Walk
 =============
 
+Operation
+---------
+
 Software starts a snapshot of one book by writing SNAP_CTRL with the book and
 the start bit. The block then sends SNAP_BEGIN, one SNAP_LEVEL per level of
 the bid side from the touch outward, the same for the ask side, and SNAP_END.
-The walk runs at a lower priority than live events. Its steps go through the
-same pipeline, and its records enter the same output stream, so records of the
-walked book keep their stream order with the book's event records.
+The walk reads the level store and the overflow store in chunks. For each
+chunk it holds back new events of the book at the input, waits until no event
+of the book is in the pipeline and no slide of either side is pending, reads
+up to 8 levels, queues their records, and then lets the book run again for at
+least 16 cycles before the next chunk. A chunk reads the window of the side
+from its anchor upward and then the overflow store, and the walk carries its
+position (side and last key) from one chunk to the next.
 
 Each SNAP_LEVEL gives the level's quantity and count as they stand at that
 point of the stream, after every event of the book whose record precedes it.
 Within a side the walk sends levels in strictly increasing key order, from
 the best price outward. A level that exists from SNAP_BEGIN to SNAP_END
-without change is sent
-exactly once. A level created, changed or removed during the walk may or may
-not be sent, and a consumer that applies every record of the book in stream
-order (level records and event records alike, each setting the named level to
-the given value) holds the exact book after SNAP_END. The index field counts
-the SNAP_LEVEL records already sent for that side in this walk. The sequence
-field of SNAP_BEGIN and SNAP_END is the sequence of the book's last event
-record before it in the stream, or 0 if there is none since reset.
+without change is sent exactly once. A level created, changed or removed
+during the walk may or may not be sent, and a consumer that applies every
+record of the book in stream order (level records and event records alike,
+each setting the named level to the given value) holds the exact book after
+SNAP_END. The index field counts the SNAP_LEVEL records already sent for that
+side in this walk. The sequence field of SNAP_BEGIN and SNAP_END is the
+sequence of the book's last event record before it in the stream, or 0 if
+there is none since reset. The walk sends nothing for levels that do not
+exist, so a walk of an empty book is SNAP_BEGIN and SNAP_END.
+
+The figures of the walk are given in the table below.
+
+===============================================  ===========
+Figure                                           Value
+===============================================  ===========
+Levels read per chunk, at most                   8
+Cycles the book runs between chunks, at least    16
+Cycles a walk record waits before it is forced   16
+===============================================  ===========
+
+Output Priority
+---------------
+
+A walk record is one beat and enters the output queue only in a cycle in
+which no event record is queued, and never takes room that a started event
+holds. It normally waits until the queue holds at most one beat and room is
+left for an event start in the same cycle, so with ``m_axis_tready`` high it
+delays no event record. A walk record that has waited 16 cycles takes the
+next free beat instead, and until it is queued the room offered to the input
+keeps one beat back for it. Each forced record can delay later event records
+by one cycle. This bounds the time a chunk keeps its book held.
+
+Events of the walked book that arrive while a chunk runs wait at the input
+and have no latency bound. Events of other books are not held.
+
+Ending a Walk
+-------------
 
 Only one walk runs at a time. A start written while a walk runs sets the
-sticky ERR_SNAP_BUSY and is otherwise ignored. A clear of the walked book ends
-the walk: the next record of the walk is SNAP_END. The walk sends nothing for
-levels that do not exist, so a walk of an empty book is SNAP_BEGIN and
-SNAP_END. SNAP_STATUS.BUSY is high from the start write until SNAP_END is
-queued.
+sticky ERR_SNAP_BUSY and is otherwise ignored. A clear of the walked book
+whose record is queued after SNAP_BEGIN ends the walk, and the next record of
+the walk is SNAP_END. A clear whose record precedes SNAP_BEGIN does not end
+it. SNAP_STATUS.BUSY is high from the start write until the cycle after
+SNAP_END is queued. A reset ends the walk and sends no SNAP_END.
 
 Errors
 ======

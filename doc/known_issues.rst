@@ -27,9 +27,10 @@ reasoning or by a probe. Each line gives the reason.
      - The overflow store is built and unit-tested but not connected.
      - It is used only by anchor sliding. ERR_OVF_FULL and OVF_LEVEL read 0.
    * - K3
-     - The snapshot walk is not built.
-     - SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0. The snapshot records
-       are specified but never sent.
+     - The snapshot walk is built and unit-tested but not connected.
+     - It needs the scheduler's snapshot ports. Until they are connected,
+       SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0 and no snapshot
+       record is sent.
    * - K4
      - ``make synth`` of the full design has not completed, so no timing
        figure for the whole block exists.
@@ -109,3 +110,26 @@ reasoning or by a probe. Each line gives the reason.
      - In this design no event waits once started, so there is nothing to
        buffer. A buffer is needed once anchor sliding can hold an event's
        store part.
+   * - K15
+     - Events of a book held by a snapshot chunk have no latency bound.
+     - A chunk holds the book's new events at the input while it reads up to
+       8 levels and queues their records, as the specification's Snapshot
+       Walk section states. Other books are not held.
+   * - K16
+     - A starved walk record can delay event records.
+     - A walk record that has waited 16 cycles takes the next free output
+       beat. In the ``snap`` unit test at one event every 2 cycles with
+       ``m_axis_tready`` high, 1 to 5 event records per seed (out of about
+       20 walks) left one cycle later than they would have without the walk.
+   * - K17
+     - The walk's window search starts strictly after the anchor key.
+     - Find-next cannot search from a key before the window, so a level at
+       exactly the anchor key would be missed. Once anchor sliding is built
+       the touch of a quiet book lies in the guard band, at least 256 keys
+       above the anchor, so that key holds no level. Without sliding a level
+       at the anchor key is possible.
+   * - K18
+     - The ``snap`` unit testbench model was written by the walk's designer.
+     - Its store, find-next and overflow models follow the specification and
+       the scheduler's port rules, not the RTL. The walk's top-level test is
+       written independently.

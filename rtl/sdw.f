@@ -17,6 +17,7 @@ rtl/sdw_ovf.sv
 rtl/sdw_sched_refill_ctx.sv
 rtl/sdw_sched_refill.sv
 rtl/sdw_sched.sv
+rtl/sdw_snap.sv
 rtl/sdw_egress.sv
 rtl/sdw_regs.sv
 rtl/sdw_top.sv

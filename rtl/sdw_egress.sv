@@ -1,25 +1,64 @@
 // =============================================================================
-// sdw_egress.sv : event record build and output queue
+// sdw_egress.sv : record build, snapshot walk and output queue
 // =============================================================================
 
 module sdw_egress
   import sdw_pkg::*;
-(
-  input  logic             clk,
-  input  logic             rst_n,
+#(
+    parameter int unsigned SnapChunkLevels = 8,
+    parameter int unsigned SnapRestCycles  = 16
+) (
+    input logic clk,
+    input logic rst_n,
 
-  input  logic             sched_egress_valid_s6,
-  input  event_done_t      sched_egress_done_s6,
+    input logic        sched_egress_valid_s6,
+    input event_done_t sched_egress_done_s6,
 
-  input  logic             ingress_egress_start,
-  output logic             egress_ingress_room,
+    input  logic ingress_egress_start,
+    output logic egress_ingress_room,
 
-  output logic             m_axis_tvalid,
-  input  logic             m_axis_tready,
-  output logic [BeatW-1:0] m_axis_tdata,
-  output logic             m_axis_tlast,
+    output logic             m_axis_tvalid,
+    input  logic             m_axis_tready,
+    output logic [BeatW-1:0] m_axis_tdata,
+    output logic             m_axis_tlast,
 
-  output record_report_t   egress_regs_report
+    output record_report_t egress_regs_report,
+
+    // Snapshot requests
+    input  logic  regs_egress_snap_start,
+    input  book_t regs_egress_snap_book,
+    output logic  egress_regs_snap_busy,
+    output logic  egress_regs_snap_done,
+
+    // Snapshot access to the book
+    output logic [    NumBooks-1:0] snap_sched_block,
+    input  logic [    NumBooks-1:0] sched_snap_book_busy,
+    input  logic [NumBookSides-1:0] sched_snap_anchor_valid,
+    input  key_t [NumBookSides-1:0] sched_snap_anchor_key,
+
+    output logic             snap_sched_find_valid,
+    output book_side_t       snap_sched_find_side,
+    output key_t             snap_sched_find_key,
+    input  logic             sched_snap_find_ready,
+    input  logic             sched_snap_find_valid_f3,
+    input  logic       [2:0] sched_snap_find_num_f3,
+    input  logic             sched_snap_find_exhausted_f3,
+    input  key_t       [3:0] sched_snap_find_keys_f3,
+
+    output logic       snap_sched_read_valid,
+    output book_side_t snap_sched_read_side,
+    output key_t       snap_sched_read_key,
+    input  logic       sched_snap_read_ready,
+    input  logic       sched_snap_read_valid_r1,
+    input  qty_t       sched_snap_read_qty_r1,
+    input  count_t     sched_snap_read_count_r1,
+
+    output logic        snap_sched_ovf_valid,
+    output book_side_t  snap_sched_ovf_side,
+    output key_t        snap_sched_ovf_key,
+    input  logic        sched_snap_ovf_ready,
+    input  logic        sched_snap_ovf_valid,
+    input  ovf_result_t sched_snap_ovf_result
 );
 
   localparam int unsigned QueueBeats = 32;
@@ -154,6 +193,84 @@ module sdw_egress
   end
 
   // ---------------------------------------------------------------------------
+  // Last sequence per book
+  // ---------------------------------------------------------------------------
+  seq_t [NumBooks-1:0] last_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seq_q <= '0;
+    end else if (sched_egress_valid_s6) begin
+      last_seq_q[ev.book] <= ev.seq_num;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Snapshot walk
+  // ---------------------------------------------------------------------------
+  logic                           snap_valid;
+  logic              [ BeatW-1:0] snap_beat;
+  logic                           snap_urgent;
+  logic                           snap_push;
+  logic              [EntryW-1:0] snap_entry;
+  logic                           snap_hold;
+  snap_mark_record_t              snap_mark;
+
+  sdw_snap #(
+      .ChunkLevels(SnapChunkLevels),
+      .RestCycles (SnapRestCycles)
+  ) u_snap (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .regs_snap_start             (regs_egress_snap_start),
+      .regs_snap_book              (regs_egress_snap_book),
+      .snap_regs_busy              (egress_regs_snap_busy),
+      .snap_regs_done              (egress_regs_snap_done),
+      .egress_snap_clear_valid     (sched_egress_valid_s6 && is_clear),
+      .egress_snap_clear_book      (ev.book),
+      .snap_egress_valid           (snap_valid),
+      .snap_egress_beat            (snap_beat),
+      .snap_egress_urgent          (snap_urgent),
+      .egress_snap_take            (snap_push),
+      .snap_sched_block            (snap_sched_block),
+      .sched_snap_book_busy        (sched_snap_book_busy),
+      .sched_snap_anchor_valid     (sched_snap_anchor_valid),
+      .sched_snap_anchor_key       (sched_snap_anchor_key),
+      .snap_sched_find_valid       (snap_sched_find_valid),
+      .snap_sched_find_side        (snap_sched_find_side),
+      .snap_sched_find_key         (snap_sched_find_key),
+      .sched_snap_find_ready       (sched_snap_find_ready),
+      .sched_snap_find_valid_f3    (sched_snap_find_valid_f3),
+      .sched_snap_find_num_f3      (sched_snap_find_num_f3),
+      .sched_snap_find_exhausted_f3(sched_snap_find_exhausted_f3),
+      .sched_snap_find_keys_f3     (sched_snap_find_keys_f3),
+      .snap_sched_read_valid       (snap_sched_read_valid),
+      .snap_sched_read_side        (snap_sched_read_side),
+      .snap_sched_read_key         (snap_sched_read_key),
+      .sched_snap_read_ready       (sched_snap_read_ready),
+      .sched_snap_read_valid_r1    (sched_snap_read_valid_r1),
+      .sched_snap_read_qty_r1      (sched_snap_read_qty_r1),
+      .sched_snap_read_count_r1    (sched_snap_read_count_r1),
+      .snap_sched_ovf_valid        (snap_sched_ovf_valid),
+      .snap_sched_ovf_side         (snap_sched_ovf_side),
+      .snap_sched_ovf_key          (snap_sched_ovf_key),
+      .sched_snap_ovf_ready        (sched_snap_ovf_ready),
+      .sched_snap_ovf_valid        (sched_snap_ovf_valid),
+      .sched_snap_ovf_result       (sched_snap_ovf_result)
+  );
+
+  // Begin and end records carry the book's last event sequence
+  always_comb begin
+    snap_mark = snap_mark_record_t'(snap_beat);
+    if ((snap_mark.kind == RecSnapBegin) || (snap_mark.kind == RecSnapEnd)) begin
+      snap_mark.seq_num = last_seq_q[snap_mark.book];
+    end
+  end
+
+  assign snap_entry = {1'b1, snap_mark};
+  assign snap_hold  = snap_valid && snap_urgent;
+
+  // ---------------------------------------------------------------------------
   // Output queue
   // ---------------------------------------------------------------------------
   // Beats alternate between two banks in stream order, so both beats of a
@@ -176,28 +293,30 @@ module sdw_egress
   logic   [NumBanks-1:0][BankLevelW-1:0] bank_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign top_entry   = {!has_delta, top_beat};
+  // A walk record takes the place of beat 0 in a cycle with no event record
+  assign top_entry   = snap_push ? snap_entry : {!has_delta, top_beat};
   assign delta_entry = {1'b1, delta_beat};
   assign beat_out    = m_axis_tvalid && m_axis_tready;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
-    assign bank_push[bank]      = sched_egress_valid_s6 && ((write_bank_q == bank[0]) || has_delta);
+    assign bank_push[bank] = (sched_egress_valid_s6 && ((write_bank_q == bank[0]) || has_delta)) ||
+                             (snap_push && (write_bank_q == bank[0]));
     assign bank_push_data[bank] = (write_bank_q == bank[0]) ? top_entry : delta_entry;
-    assign bank_pop[bank]       = beat_out && (read_bank_q == bank[0]);
+    assign bank_pop[bank] = beat_out && (read_bank_q == bank[0]);
 
     sdw_fifo #(
-      .WIDTH(EntryW),
-      .DEPTH(BankDepth)
+        .WIDTH(EntryW),
+        .DEPTH(BankDepth)
     ) u_bank (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (bank_push[bank]),
-      .push_data(bank_push_data[bank]),
-      .pop      (bank_pop[bank]),
-      .pop_data (bank_pop_data[bank]),
-      .empty    (bank_empty[bank]),
-      .full     (bank_full[bank]),
-      .level    (bank_level[bank])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .push     (bank_push[bank]),
+        .push_data(bank_push_data[bank]),
+        .pop      (bank_pop[bank]),
+        .pop_data (bank_pop_data[bank]),
+        .empty    (bank_empty[bank]),
+        .full     (bank_full[bank]),
+        .level    (bank_level[bank])
     );
   end
 
@@ -206,7 +325,7 @@ module sdw_egress
       write_bank_q <= 1'b0;
       read_bank_q  <= 1'b0;
     end else begin
-      if (sched_egress_valid_s6 && !has_delta) begin
+      if ((sched_egress_valid_s6 && !has_delta) || snap_push) begin
         write_bank_q <= !write_bank_q;
       end
       if (beat_out) begin
@@ -234,7 +353,7 @@ module sdw_egress
     if (ingress_egress_start) begin
       free_next = free_next - credit_t'(RecordBeats);
     end
-    free_next = free_next + credit_t'(one_beat_queued) + credit_t'(beat_out);
+    free_next = free_next + credit_t'(one_beat_queued) + credit_t'(beat_out) - credit_t'(snap_push);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,11 +362,29 @@ module sdw_egress
       room_q <= 1'b0;
     end else begin
       free_q <= free_next;
-      room_q <= (free_next >= credit_t'(RecordBeats));
+      room_q <= (free_next >= credit_t'(RecordBeats) + credit_t'(snap_hold));
     end
   end
 
   assign egress_ingress_room = room_q;
+
+  // ---------------------------------------------------------------------------
+  // Walk record slot
+  // ---------------------------------------------------------------------------
+  // A walk record takes a cycle with no event record. Normally it waits until
+  // the queue holds at most one beat and leaves room for an event start in
+  // the same cycle, so with m_axis_tready high it never delays an event
+  // record. A record that has waited too long takes any free beat, and the
+  // room offered to ingress keeps one beat back for it.
+  logic queue_short;
+  logic snap_normal;
+  logic snap_forced;
+
+  assign queue_short = |bank_empty;
+  assign snap_normal = queue_short && (free_q >= credit_t'(2 * RecordBeats + 1));
+  assign snap_forced = snap_urgent &&
+                       (free_q > (ingress_egress_start ? credit_t'(RecordBeats) : credit_t'(0)));
+  assign snap_push = snap_valid && !sched_egress_valid_s6 && (snap_normal || snap_forced);
 
   // ---------------------------------------------------------------------------
   // Register report

@@ -8,18 +8,19 @@
 module sdw_egress_sva
   import sdw_pkg::*;
 (
-  input logic             clk,
-  input logic             rst_n,
-  input logic             sched_egress_valid_s6,
-  input logic             ingress_egress_start,
-  input logic             egress_ingress_room,
-  input logic             m_axis_tvalid,
-  input logic             m_axis_tready,
-  input logic [BeatW-1:0] m_axis_tdata,
-  input logic             m_axis_tlast,
-  input logic [5:0]       free_q,
-  input logic [1:0]       bank_empty,
-  input logic [1:0][4:0]  bank_level
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sched_egress_valid_s6,
+    input logic                  ingress_egress_start,
+    input logic                  egress_ingress_room,
+    input logic                  m_axis_tvalid,
+    input logic                  m_axis_tready,
+    input logic [BeatW-1:0]      m_axis_tdata,
+    input logic                  m_axis_tlast,
+    input logic [      5:0]      free_q,
+    input logic [      1:0]      bank_empty,
+    input logic [      1:0][4:0] bank_level,
+    input logic                  snap_push
 );
 
   localparam int unsigned QueueBeats = 32;
@@ -66,8 +67,17 @@ module sdw_egress_sva
     end
   end
 
+  // Snapshot records are single beats
+  logic snap_kind;
+
+  assign snap_kind = (beat_kind == RecSnapBegin) || (beat_kind == RecSnapLevel) ||
+                     (beat_kind == RecSnapEnd);
+
   a_first_top :
-  assert property (m_axis_tvalid && !mid_record_q |-> beat_kind == RecTop);
+  assert property (m_axis_tvalid && !mid_record_q |-> beat_kind == RecTop || snap_kind);
+
+  a_snap_single :
+  assert property (m_axis_tvalid && snap_kind |-> m_axis_tlast);
 
   a_second_delta :
   assert property (m_axis_tvalid && mid_record_q |-> beat_kind == RecDelta && m_axis_tlast);
@@ -102,6 +112,12 @@ module sdw_egress_sva
   a_room_credit :
   assert property (egress_ingress_room |-> free_q >= 6'(RecordBeats));
 
+  // A walk record never shares a cycle with an event record, and never takes
+  // a beat that an event start of the same cycle needs
+  a_snap_slot :
+  assert property (snap_push |-> !sched_egress_valid_s6 &&
+                   free_q > (ingress_egress_start ? 6'(RecordBeats) : 6'd0));
+
   a_credit_sum :
   assert property (8'(free_q) + 8'(RecordBeats) * 8'(pending_q) + 8'(queued) == 8'(QueueBeats));
 
@@ -121,16 +137,17 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind sdw_egress sdw_egress_sva u_sdw_egress_sva (
-  .clk                  (clk),
-  .rst_n                (rst_n),
-  .sched_egress_valid_s6(sched_egress_valid_s6),
-  .ingress_egress_start (ingress_egress_start),
-  .egress_ingress_room  (egress_ingress_room),
-  .m_axis_tvalid        (m_axis_tvalid),
-  .m_axis_tready        (m_axis_tready),
-  .m_axis_tdata         (m_axis_tdata),
-  .m_axis_tlast         (m_axis_tlast),
-  .free_q               (free_q),
-  .bank_empty           (bank_empty),
-  .bank_level           (bank_level)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sched_egress_valid_s6(sched_egress_valid_s6),
+    .ingress_egress_start (ingress_egress_start),
+    .egress_ingress_room  (egress_ingress_room),
+    .m_axis_tvalid        (m_axis_tvalid),
+    .m_axis_tready        (m_axis_tready),
+    .m_axis_tdata         (m_axis_tdata),
+    .m_axis_tlast         (m_axis_tlast),
+    .free_q               (free_q),
+    .bank_empty           (bank_empty),
+    .bank_level           (bank_level),
+    .snap_push            (snap_push)
 );
