@@ -114,7 +114,10 @@ reasoning or by a probe. Each line gives the reason.
      - Events of a book held by a snapshot chunk have no latency bound.
      - A chunk holds the book's new events at the input while it reads up to
        8 levels and queues their records, as the specification's Snapshot
-       Walk section states. Other books are not held.
+       Walk section states. Other books are not held. In the ``snap`` unit
+       test, whose store ports answer after random delays, a chunk held its
+       book for up to 109 cycles. A book that receives more beats in that
+       time than the input hold buffer takes drops ``s_axis_tready``.
    * - K16
      - A starved walk record can delay event records.
      - A walk record that has waited 16 cycles takes the next free output
