@@ -115,6 +115,17 @@ An event is started only when the output queue can take its whole record, so
 output backpressure reaches the input as ``s_axis_tready`` low. No event is
 lost or duplicated because of backpressure.
 
+While a book moves levels for an anchor slide (section 5.7), none of its
+events is started. Its beats wait in a hold buffer of 8 beats shared by all
+books, and events of other books keep starting. Once a beat of a book waits
+there, every later beat of that book waits behind it, so the events of each
+book start in the order of their beats. The oldest held beat of a book that
+may start again is started ahead of the input. The sequence check, stale
+flag, epoch and clear wait are applied to a held beat when it starts. A beat
+at the head of the input that can neither start nor enter the full hold
+buffer stops the input, and ``s_axis_tready`` falls by the rule above. While
+no beat is held and no book is held back, the rule above applies unchanged.
+
 Output Records
 ==============
 
@@ -329,16 +340,15 @@ level has no anchor. The first level created on a side with no anchor sets
 down to a multiple of 64. A side that becomes empty after an event loses its
 anchor.
 
-Every key an event would change is checked against its side's anchor as it
-stands before the event. Until anchor sliding is built, a key outside
-[*A*, *A* + 4,095] drops the whole event with ERR_WINDOW and makes the book
-stale. The guard band (keys *A* + 256 to *A* + 511) then has no effect.
+Every key an event would change is placed against its side's anchor as it
+stands before the event. A key deeper than *A* + 4,095 is held in the overflow
+store (section 5.8). A key better than *A* can only be a new best level, and
+the slide that the event starts brings it into the window (section 5.7).
 
 Anchor Sliding
 --------------
 
-This section applies once anchor sliding is built (section 12). The touch
-*T* of a side is its best key. After every applied event, a side whose touch
+The touch *T* of a side is its best key. After every applied event, a side whose touch
 lies outside the guard band [*A* + 256, *A* + 511] slides its anchor to
 *A'* = floor64(*T*) - 320. Levels that leave the window are moved to the
 overflow store and overflow levels that enter it are moved into SRAM. A slide
@@ -521,24 +531,23 @@ without error. Byte strobes apply to every write, including W1C and
 COUNTER_CLEAR. An address that is not word-aligned is unmapped. A read
 returns the value the register holds in the cycle of the access phase. Unused
 bits and write-only registers read 0. The register map is
-given in the table below. Registers marked *planned* read 0 and ignore writes
-until their feature is built.
+given in the table below.
 
 ========  ===============  ====  ==============================================
 Offset    Name             Type  Description
 ========  ===============  ====  ==============================================
 0x000     ID               RO    0x5344_5742
 0x004     VERSION          RO    0x0001_0000
-0x008     STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE (planned),
+0x008     STATUS           RO    [0] INIT_DONE, [1] SNAP_ACTIVE,
                                  [2] CLEAR_WAIT
 0x00C     STALE            RO    [15:0] stale flag per book
 0x010     ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 7
 0x014     IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
 0x018     IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
 0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every counter
-0x020     SNAP_CTRL        RW    [3:0] book, [8] start (planned)
-0x024     SNAP_STATUS      RO    [0] busy, [7:4] book (planned)
-0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water (planned)
+0x020     SNAP_CTRL        RW    [3:0] book, [8] start (reads 0)
+0x024     SNAP_STATUS      RO    [0] busy, [7:4] book of the last walk
+0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water
 0x02C     STASH_LEVEL      RO    [4:0] live entries, [20:16] high water
 0x030     SCRUB_STATUS     RO    [15:0] completed scrubber passes
 0x034     EPOCH_LO         RO    Epochs of books 0 to 7, 4 bits each
@@ -552,8 +561,8 @@ Offset    Name             Type  Description
 0x058     CNT_CLEAR        RO    Clears
 0x05C     CNT_REFILL       RO    Refill searches issued
 0x060+4n  CNT_ERR[n]       RO    Error counter for bit *n*, *n* = 1 to 11
-0x090     CNT_SLIDE        RO    Anchor slides (planned)
-0x094     CNT_SNAPSHOT     RO    Completed snapshots (planned)
+0x090     CNT_SLIDE        RO    Anchor slides
+0x094     CNT_SNAPSHOT     RO    Completed snapshots
 ========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value
@@ -563,6 +572,17 @@ when the record of the event that raised the error is queued. ``irq`` is high wh
 0. When a W1C write and a new error of the same bit meet in one cycle, the bit
 stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter
 becomes 0.
+
+A write to SNAP_CTRL stores its book field. When the write also sets the
+start bit and no walk is busy, a walk of the book field as it stands after the
+write begins, and SNAP_STATUS.BOOK takes that book. SNAP_STATUS.BUSY and
+STATUS.SNAP_ACTIVE are the same bit. It is high from the cycle after the
+start write until SNAP_END is queued, and CNT_SNAPSHOT counts once when
+SNAP_END is queued. A start written while the bit is high sets ERR_SNAP_BUSY
+and increments CNT_ERR[11] at the end of the access phase, and the running
+walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every anchor move
+as section 5.8 defines it. OVF_LEVEL gives the levels held in the overflow
+store and their highest count since reset.
 
 Reset and Initialization
 ========================
@@ -576,7 +596,8 @@ first cycle after reset. Every book starts empty, valid, disarmed and at epoch
 0. The level store and leaf bitmap need no initialization.
 
 Reset is asynchronous on assertion and must be released synchronously to
-``clk`` by a synchronizer outside the block. A reset in the middle of traffic drops every event in flight and every
+``clk`` by a synchronizer outside the block. A reset in the middle of
+traffic drops every event in flight, every beat in the hold buffer and every
 record not yet sent.
 
 Shared Resources
@@ -670,6 +691,4 @@ Not Yet Built
 The features below are specified and not built. Their registers read as
 section 8 says.
 
-* Anchor sliding and the overflow store (sections 5.7 and 5.8). Until they
-  are built a key outside the window is an ERR_WINDOW error.
 * The snapshot walk (section 6).

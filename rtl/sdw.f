@@ -5,6 +5,7 @@ rtl/sdw_pkg.sv
 rtl/sdw_ram_1rw.sv
 rtl/sdw_ram_1r1w.sv
 rtl/sdw_fifo.sv
+rtl/sdw_ingress_hold.sv
 rtl/sdw_ingress.sv
 rtl/sdw_ordtab_stash.sv
 rtl/sdw_ordtab_scrub.sv
@@ -14,8 +15,12 @@ rtl/sdw_ladder.sv
 rtl/sdw_deep_find.sv
 rtl/sdw_deep.sv
 rtl/sdw_ovf.sv
+rtl/sdw_sched_pkg.sv
 rtl/sdw_sched_refill_ctx.sv
 rtl/sdw_sched_refill.sv
+rtl/sdw_sched_held.sv
+rtl/sdw_sched_park.sv
+rtl/sdw_sched_slide.sv
 rtl/sdw_sched.sv
 rtl/sdw_snap.sv
 rtl/sdw_egress.sv
