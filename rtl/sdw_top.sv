@@ -67,13 +67,15 @@ module sdw_top
   logic                  sched_regs_refill;
   logic                  sched_ingress_stall;
   logic                  sched_ingress_room;
-  // The register block and the snapshot walk take these once their ports
-  // exist, and ingress takes the per-book block
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                  sched_regs_slide;
+  logic [NumBooks-1:0]   sched_ingress_block;
+
+  // The slide side is probed by the testbench only, and the side busy flags
+  // are already folded into the book busy flags the walk reads
+  /* verilator lint_off UNUSEDSIGNAL */
   book_side_t            sched_regs_slide_side;
   logic [NumBookSides-1:0] sched_snap_side_busy;
-  logic [NumBooks-1:0]   sched_ingress_block;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Snapshot walk clients of the scheduler
   logic                  snap_sched_find_valid;
@@ -102,7 +104,12 @@ module sdw_top
   logic [NumBooks-1:0]   sched_snap_book_busy;
   logic [NumBooks-1:0]   snap_sched_block;
   logic [OvfIdxW:0]      ovf_regs_high_water;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Snapshot requests
+  logic                  regs_egress_snap_start;
+  book_t                 regs_egress_snap_book;
+  logic                  egress_regs_snap_busy;
+  logic                  egress_regs_snap_done;
 
   // Overflow store
   logic                  sched_ovf_op_valid;
@@ -169,6 +176,7 @@ module sdw_top
     .s_axis_tdata             (s_axis_tdata),
     .ordtab_ingress_init_done   (ordtab_ingress_init_done),
     .ordtab_ingress_clear_block (ordtab_ingress_clear_block),
+    .sched_ingress_block        (sched_ingress_block),
     .egress_ingress_room      (sched_ingress_room),
     .ingress_egress_start     (ingress_egress_start),
     .ingress_ordtab_valid_s0  (ingress_ordtab_valid_s0),
@@ -183,18 +191,6 @@ module sdw_top
 
   // A slide that moves levels stops every event start until it ends
   assign sched_ingress_room = egress_ingress_room && !sched_ingress_stall;
-
-  // The snapshot walk does not drive its scheduler clients yet
-  assign snap_sched_find_valid = 1'b0;
-  assign snap_sched_find_side  = '0;
-  assign snap_sched_find_key   = '0;
-  assign snap_sched_read_valid = 1'b0;
-  assign snap_sched_read_side  = '0;
-  assign snap_sched_read_key   = '0;
-  assign snap_sched_ovf_valid  = 1'b0;
-  assign snap_sched_ovf_side   = '0;
-  assign snap_sched_ovf_key    = '0;
-  assign snap_sched_block      = '0;
 
   // ---------------------------------------------------------------------------
   // Order table
@@ -396,17 +392,46 @@ module sdw_top
   // Egress
   // ---------------------------------------------------------------------------
   sdw_egress u_egress (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .sched_egress_valid_s6 (sched_egress_valid_s6),
-    .sched_egress_done_s6  (sched_egress_done_s6),
-    .ingress_egress_start  (ingress_egress_start),
-    .egress_ingress_room   (egress_ingress_room),
-    .m_axis_tvalid         (m_axis_tvalid),
-    .m_axis_tready         (m_axis_tready),
-    .m_axis_tdata          (m_axis_tdata),
-    .m_axis_tlast          (m_axis_tlast),
-    .egress_regs_report    (egress_regs_report)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .sched_egress_valid_s6        (sched_egress_valid_s6),
+    .sched_egress_done_s6         (sched_egress_done_s6),
+    .ingress_egress_start         (ingress_egress_start),
+    .egress_ingress_room          (egress_ingress_room),
+    .m_axis_tvalid                (m_axis_tvalid),
+    .m_axis_tready                (m_axis_tready),
+    .m_axis_tdata                 (m_axis_tdata),
+    .m_axis_tlast                 (m_axis_tlast),
+    .egress_regs_report           (egress_regs_report),
+    .regs_egress_snap_start       (regs_egress_snap_start),
+    .regs_egress_snap_book        (regs_egress_snap_book),
+    .egress_regs_snap_busy        (egress_regs_snap_busy),
+    .egress_regs_snap_done        (egress_regs_snap_done),
+    .snap_sched_block             (snap_sched_block),
+    .sched_snap_book_busy         (sched_snap_book_busy),
+    .sched_snap_anchor_valid      (sched_snap_anchor_valid),
+    .sched_snap_anchor_key        (sched_snap_anchor_key),
+    .snap_sched_find_valid        (snap_sched_find_valid),
+    .snap_sched_find_side         (snap_sched_find_side),
+    .snap_sched_find_key          (snap_sched_find_key),
+    .sched_snap_find_ready        (sched_snap_find_ready),
+    .sched_snap_find_valid_f3     (sched_snap_find_valid_f3),
+    .sched_snap_find_num_f3       (sched_snap_find_num_f3),
+    .sched_snap_find_exhausted_f3 (sched_snap_find_exhausted_f3),
+    .sched_snap_find_keys_f3      (sched_snap_find_keys_f3),
+    .snap_sched_read_valid        (snap_sched_read_valid),
+    .snap_sched_read_side         (snap_sched_read_side),
+    .snap_sched_read_key          (snap_sched_read_key),
+    .sched_snap_read_ready        (sched_snap_read_ready),
+    .sched_snap_read_valid_r1     (sched_snap_read_valid_r1),
+    .sched_snap_read_qty_r1       (sched_snap_read_qty_r1),
+    .sched_snap_read_count_r1     (sched_snap_read_count_r1),
+    .snap_sched_ovf_valid         (snap_sched_ovf_valid),
+    .snap_sched_ovf_side          (snap_sched_ovf_side),
+    .snap_sched_ovf_key           (snap_sched_ovf_key),
+    .sched_snap_ovf_ready         (sched_snap_ovf_ready),
+    .sched_snap_ovf_valid         (sched_snap_ovf_valid),
+    .sched_snap_ovf_result        (sched_snap_ovf_result)
   );
 
   // ---------------------------------------------------------------------------
@@ -434,7 +459,14 @@ module sdw_top
     .sched_regs_refill        (sched_regs_refill),
     .ordtab_regs_stash_count  (ordtab_regs_stash_count),
     .ordtab_regs_scrub_passes (ordtab_regs_scrub_passes),
-    .ingress_regs_clear_wait  (ingress_regs_clear_wait)
+    .ingress_regs_clear_wait  (ingress_regs_clear_wait),
+    .sched_regs_slide         (sched_regs_slide),
+    .ovf_regs_occupancy       (ovf_regs_occupancy),
+    .ovf_regs_high_water      (ovf_regs_high_water),
+    .regs_egress_snap_start   (regs_egress_snap_start),
+    .regs_egress_snap_book    (regs_egress_snap_book),
+    .egress_regs_snap_busy    (egress_regs_snap_busy),
+    .egress_regs_snap_done    (egress_regs_snap_done)
   );
 
 endmodule
