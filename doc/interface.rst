@@ -227,7 +227,7 @@ Kind        Bits      Field        Description
             127:112   ask_levels   Number of ask level records sent
 ==========  ========  ===========  =============================================
 
-All other bits are 0. The snapshot walk is not built yet (section 12).
+All other bits are 0.
 
 Event Processing
 ================
@@ -623,6 +623,12 @@ ERR_STATUS W1C and a new error            The bit stays set
 COUNTER_CLEAR and an increment            The counter becomes 0
 APB read and counter increment            The read returns the value before the
                                           increment
+Snapshot chunk and event of the walked    The event waits at the input until the
+book                                      chunk's records are queued
+Walk record and event record in one       The event record is queued and the walk
+cycle                                     record waits
+Clear of the walked book                  Ends the walk if its record is queued
+                                          after SNAP_BEGIN
 ========================================  ============================================
 
 Pipeline
@@ -684,11 +690,3 @@ every level at or better than the horizon is in the ladder. While fewer than
 the occupancy bitmap after the horizon and appends up to two levels per
 search. Level 32 is refilled at once from the reserve, and the reserve within
 8 cycles.
-
-Not Yet Built
-=============
-
-The features below are specified and not built. Their registers read as
-section 8 says.
-
-* The snapshot walk (section 6).

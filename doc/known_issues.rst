@@ -37,10 +37,11 @@ reasoning or by a probe. Each line gives the reason.
        ladder then no longer equals the best levels of both stores. No test
        run here reached this state.
    * - K3
-     - The snapshot walk is built and unit-tested but not connected.
-     - It needs the scheduler's snapshot ports. Until they are connected,
-       SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0 and no snapshot
-       record is sent.
+     - The snapshot walk has not been run at the top level.
+     - The walk is connected to the scheduler and the register block and
+       passes its ``snap`` unit test. The top-level tests ``corners`` and
+       ``backpressure`` pass with it in place, but they start no walk, and the
+       top-level snapshot test has not been run on this design.
    * - K4
      - ``make synth`` of the full design has not completed, so no timing
        figure for the whole block exists.
