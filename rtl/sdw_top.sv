@@ -67,16 +67,13 @@ module sdw_top
   logic                  sched_regs_refill;
   logic [NumBooks-1:0]   sched_ingress_block;
   logic                  sched_regs_slide;
-  logic                  egress_regs_snap_busy;
-  logic                  egress_regs_snap_done;
 
-  // The snapshot walk takes these once it is built. The slide side is probed
-  // by the top-level testbench.
+  // The slide side is probed by the testbench only, and the side busy flags
+  // are already folded into the book busy flags the walk reads
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                  regs_egress_snap_start;
-  book_t                 regs_egress_snap_book;
   book_side_t            sched_regs_slide_side;
   logic [NumBookSides-1:0] sched_snap_side_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Snapshot walk clients of the scheduler
   logic                  snap_sched_find_valid;
@@ -104,8 +101,13 @@ module sdw_top
   key_t [NumBookSides-1:0] sched_snap_anchor_key;
   logic [NumBooks-1:0]   sched_snap_book_busy;
   logic [NumBooks-1:0]   snap_sched_block;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [OvfIdxW:0]      ovf_regs_high_water;
+
+  // Snapshot requests
+  logic                  regs_egress_snap_start;
+  book_t                 regs_egress_snap_book;
+  logic                  egress_regs_snap_busy;
+  logic                  egress_regs_snap_done;
 
   // Overflow store
   logic                  sched_ovf_op_valid;
@@ -185,19 +187,6 @@ module sdw_top
     .ingress_regs_clear_wait  (ingress_regs_clear_wait)
   );
 
-  // The snapshot walk does not drive its scheduler clients yet
-  assign snap_sched_find_valid = 1'b0;
-  assign snap_sched_find_side  = '0;
-  assign snap_sched_find_key   = '0;
-  assign snap_sched_read_valid = 1'b0;
-  assign snap_sched_read_side  = '0;
-  assign snap_sched_read_key   = '0;
-  assign snap_sched_ovf_valid  = 1'b0;
-  assign snap_sched_ovf_side   = '0;
-  assign snap_sched_ovf_key    = '0;
-  assign snap_sched_block      = '0;
-  assign egress_regs_snap_busy = 1'b0;
-  assign egress_regs_snap_done = 1'b0;
 
   // ---------------------------------------------------------------------------
   // Order table
@@ -398,17 +387,46 @@ module sdw_top
   // Egress
   // ---------------------------------------------------------------------------
   sdw_egress u_egress (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .sched_egress_valid_s6 (sched_egress_valid_s6),
-    .sched_egress_done_s6  (sched_egress_done_s6),
-    .ingress_egress_start  (ingress_egress_start),
-    .egress_ingress_room   (egress_ingress_room),
-    .m_axis_tvalid         (m_axis_tvalid),
-    .m_axis_tready         (m_axis_tready),
-    .m_axis_tdata          (m_axis_tdata),
-    .m_axis_tlast          (m_axis_tlast),
-    .egress_regs_report    (egress_regs_report)
+    .clk                          (clk),
+    .rst_n                        (rst_n),
+    .sched_egress_valid_s6        (sched_egress_valid_s6),
+    .sched_egress_done_s6         (sched_egress_done_s6),
+    .ingress_egress_start         (ingress_egress_start),
+    .egress_ingress_room          (egress_ingress_room),
+    .m_axis_tvalid                (m_axis_tvalid),
+    .m_axis_tready                (m_axis_tready),
+    .m_axis_tdata                 (m_axis_tdata),
+    .m_axis_tlast                 (m_axis_tlast),
+    .egress_regs_report           (egress_regs_report),
+    .regs_egress_snap_start       (regs_egress_snap_start),
+    .regs_egress_snap_book        (regs_egress_snap_book),
+    .egress_regs_snap_busy        (egress_regs_snap_busy),
+    .egress_regs_snap_done        (egress_regs_snap_done),
+    .snap_sched_block             (snap_sched_block),
+    .sched_snap_book_busy         (sched_snap_book_busy),
+    .sched_snap_anchor_valid      (sched_snap_anchor_valid),
+    .sched_snap_anchor_key        (sched_snap_anchor_key),
+    .snap_sched_find_valid        (snap_sched_find_valid),
+    .snap_sched_find_side         (snap_sched_find_side),
+    .snap_sched_find_key          (snap_sched_find_key),
+    .sched_snap_find_ready        (sched_snap_find_ready),
+    .sched_snap_find_valid_f3     (sched_snap_find_valid_f3),
+    .sched_snap_find_num_f3       (sched_snap_find_num_f3),
+    .sched_snap_find_exhausted_f3 (sched_snap_find_exhausted_f3),
+    .sched_snap_find_keys_f3      (sched_snap_find_keys_f3),
+    .snap_sched_read_valid        (snap_sched_read_valid),
+    .snap_sched_read_side         (snap_sched_read_side),
+    .snap_sched_read_key          (snap_sched_read_key),
+    .sched_snap_read_ready        (sched_snap_read_ready),
+    .sched_snap_read_valid_r1     (sched_snap_read_valid_r1),
+    .sched_snap_read_qty_r1       (sched_snap_read_qty_r1),
+    .sched_snap_read_count_r1     (sched_snap_read_count_r1),
+    .snap_sched_ovf_valid         (snap_sched_ovf_valid),
+    .snap_sched_ovf_side          (snap_sched_ovf_side),
+    .snap_sched_ovf_key           (snap_sched_ovf_key),
+    .sched_snap_ovf_ready         (sched_snap_ovf_ready),
+    .sched_snap_ovf_valid         (sched_snap_ovf_valid),
+    .sched_snap_ovf_result        (sched_snap_ovf_result)
   );
 
   // ---------------------------------------------------------------------------
