@@ -347,6 +347,8 @@ module sdw_sched_slide
   logic                      eng_better_q;
   logic                      eng_lost_q;
   key_t                      eng_old_q;
+  logic                      engine_switch;
+  logic                      switch_blocked;
   key_t                      eng_new_q;
   leaf_bits_t                eng_mask_q;
   key_t                      eng_cursor_q;
@@ -567,9 +569,12 @@ module sdw_sched_slide
           if (write_issue) state_q <= eng_exhausted_q ? EngSwitch : EngTake;
         end
 
+        // A fast switch of another side takes the switch port first
         EngSwitch: begin
-          pending_q[eng_side_q] <= 1'b0;
-          state_q               <= EngIdle;
+          if (!switch_blocked) begin
+            pending_q[eng_side_q] <= 1'b0;
+            state_q               <= EngIdle;
+          end
         end
 
         default: state_q <= EngIdle;
@@ -647,9 +652,8 @@ module sdw_sched_slide
   // ---------------------------------------------------------------------------
   // Anchor switch and reports
   // ---------------------------------------------------------------------------
-  logic engine_switch;
-
-  assign engine_switch = (state_q == EngSwitch) && eng_moved_q;
+  assign switch_blocked = eng_moved_q && fast_s6;
+  assign engine_switch  = (state_q == EngSwitch) && eng_moved_q && !fast_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -667,7 +671,7 @@ module sdw_sched_slide
         slide_sched_switch_side <= eng_side_q;
         slide_sched_switch_key  <= eng_new_q;
       end
-      slide_sched_lost_valid <= (state_q == EngSwitch) && eng_lost_q;
+      slide_sched_lost_valid <= (state_q == EngSwitch) && !switch_blocked && eng_lost_q;
       slide_sched_lost_book  <= eng_side_q[BookSideW-1:1];
     end
   end
