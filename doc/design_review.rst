@@ -27,16 +27,18 @@ and the case is in the test plan.
      - An op lands in a leaf word that a slide is handing over, so an add at
        the old touch is written to a slot that now means a key 2,048 higher.
      - High
-     - The new anchor is fixed when the slide starts. Store parts in
-       reassigned words are held and re-checked against the new anchor on
-       release.
-     - Not built (anchor sliding)
+     - The new anchor is fixed when the slide starts. A slide with nothing
+       to move switches the anchor before the next event of the book decides
+       its store location. A slide that moves levels holds its book at
+       ingress until the move ends, and a new best level better than the
+       window waits in a held-write buffer until the anchor covers it.
+     - ``slide_corners`` (case R1), ``levelpipe`` unit test
    * - R2
      - A slide toward worse prices restores a level and then clears the word
        it was restored into.
      - High
      - Clear the reused words first, then restore.
-     - Not built (anchor sliding)
+     - ``slide_corners`` (case R2), ``levelpipe`` unit test
    * - R3
      - Refills fall behind a drain at one event every 2 cycles and the ladder
        empties while levels remain.
@@ -50,17 +52,19 @@ and the case is in the test plan.
      - A scrub write dropped for an event write still counts toward a pass,
        so an old epoch comes back after a wrap.
      - High
-     - Every set write invalidates stale-epoch ways. A lost scrub write is
-       retried before the pointer moves.
+     - Every set write invalidates stale-epoch ways. A scrub write that
+       meets an event write on its set is cancelled, and the set counts as
+       scrubbed because the event write invalidated its old ways.
      - ``ordtab`` unit test, scrub-write race rounds and race rounds
        followed by an epoch wrap
    * - R5
      - A slide toward better prices delays later records of its book past 10
        cycles.
      - Medium
-     - The ladder pass alone decides the record, and only store parts in
-       reassigned words wait.
-     - Not built (anchor sliding)
+     - A slide with nothing to move holds no event. A slide that moves
+       levels holds its own book at ingress, so later events of that book
+       wait for it (known issue).
+     - ``uc3_limit_move``, ``uc3_walk`` (known issue)
    * - R6
      - Refills and slide steps starve under strict event priority.
      - High
@@ -89,7 +93,8 @@ and the case is in the test plan.
      - ASAP7 has no large 1R1W memory.
      - High
      - The 1R1W wrapper tiles the platform's register-file macros.
-     - Not run (synthesis not built)
+     - ``make synth`` of ``sdw_deep`` alone maps the tiles. The whole block
+       has not completed synthesis (known issue).
    * - R11
      - One record per changed level overran the output and the latency.
      - High
@@ -100,24 +105,26 @@ and the case is in the test plan.
      - Slides of both sides of one book, run one at a time with two-cycle
        overflow inserts, miss the 24-cycle budget.
      - High
-     - Up to four concurrent slides and one overflow insert per cycle.
-     - Not built (anchor sliding)
+     - Both sides of a book may slide at once. A slide with nothing to move
+       switches at once; slides that move levels share one engine with one
+       overflow insert per cycle (known issue).
+     - ``slide_corners`` (both sides), ``uc3_limit_move`` (known issue)
    * - S1
      - A slide that spills 128 levels runs while deletes empty the ladder, so
        a record shows an empty side although levels remain.
      - High
-     - Refills keep running during a slide, reading words not yet moved from
-       their old place. A record whose ladder is empty while the side still
-       has levels is held until a refill lands.
-     - Not built (anchor sliding). Rule in the specification.
+     - A book is held at ingress while one of its sides has fewer than 4
+       ladder levels and more levels in the level store than its ladder and
+       overflow store hold, so a drain cannot outrun the refill.
+     - ``slide_drain``, checked through records (known issue)
    * - S2
      - A level created and emptied during a slide at a key better than the
        new window is released into a slot that now holds another level.
      - High
-     - Held store parts keep their full key. On release only keys inside the
-       current window are written, and a held write whose level has emptied
-       is cancelled.
-     - Not built (anchor sliding). Rule in the specification.
+     - Held writes keep their full key and drain only into the window in
+       force. A later store write of the key removes the held entry, and an
+       entry whose level has emptied is dropped.
+     - ``slide_corners`` (case S2), checked through records (known issue)
    * - S3
      - A window of 2,048 keys with the touch 256 to 511 keys inside it covers
        only 1,536 to 1,791 ticks behind the touch.
@@ -157,3 +164,97 @@ and the case is in the test plan.
        completes, and scrub reads begin two cycles after that.
      - ``ordtab`` unit test, pass-start sweep (limited, see the known
        issues)
+
+Review of Anchor Sliding
+========================
+
+The design for anchor sliding, the ingress hold buffer and the snapshot walk
+changed the plan, so it was reviewed again before its RTL was written, by
+working concrete cases through it. The table below lists each fault shown,
+its fix and the test or run that covers it.
+
+.. list-table:: Findings of the anchor-sliding review
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Holding a book at ingress costs start slots. With input at exactly
+       one beat every 2 cycles a held beat is never caught up, so
+       ``s_axis_tready`` falls, and later events of the book wait for the
+       whole slide.
+     - High
+     - Partly fixed. Only a slide that moves levels holds its book, and only
+       that book; a slide with nothing to move switches the anchor without
+       holding anything. The rest is a known issue.
+     - ``uc3_limit_move``, ``uc3_walk`` (known issue)
+   * - A2
+     - One move engine runs slides that move levels one book at a time, so a
+       second book's slide ends past 24 cycles.
+     - High
+     - Not fixed. Known issue.
+     - ``uc3_walk`` (known issue)
+   * - A3
+     - A slide that moves 4 levels takes about 24 cycles even on an idle
+       block, and longer when other books use the store.
+     - High
+     - Not fixed. Measured and listed as a known issue.
+     - ``levelpipe`` unit test, ``uc3_limit_move``
+   * - A4
+     - A held write of a new best level races a later direct write of the
+       same key, leaving a level that no longer exists.
+     - High
+     - A later store write of the key removes the held entry, and an entry
+       whose level has emptied is dropped. A word with a pending held write
+       counts as occupied for the fast path.
+     - ``levelpipe`` unit test, ``slide_corners``
+   * - A5
+     - A clear right behind a slide's trigger leaves pre-clear held writes
+       or an old target anchor alive.
+     - High
+     - A clear drops its book's held writes and cancels its slides.
+     - ``slide_corners`` (clear during a slide), ``sliding_cases``
+   * - A6
+     - The fast-path test for a slide toward worse prices misses the
+       trigger's own overflow change, so a level stays in overflow inside
+       the window.
+     - Medium
+     - Every change that may create a level, of the trigger and of the
+       side's next event, must land in the same store under both anchors.
+     - ``levelpipe`` unit test, ``slide_corners``
+   * - A7
+     - An overflow error found in S+6 arrives after the next event of the
+       book has committed.
+     - Medium
+     - Locations are decided in S+3, so the first overflow change returns in
+       S+5. The second change of a modify is a known issue.
+     - ``errors``, ``ovf_fill`` (known issue for the second change)
+   * - A8
+     - The snapshot walk can see its book quiet while an event of the book
+       is being started.
+     - Medium
+     - The busy flag covers the start decision, and the walk waits 4 cycles
+       after raising its block and checks the flag before every step.
+     - ``snap`` unit test
+   * - A9
+     - Two anchor moves in one cycle give one CNT_SLIDE increment.
+     - Low
+     - Anchor moves reach the register block one per cycle.
+     - ``drain``, ``modify_stream`` (CNT_SLIDE equals the model)
+   * - A10
+     - Records parked behind a spill that finds the overflow store full are
+       reported as applied, where the model treats them as events of a stale
+       book.
+     - Medium
+     - Not fixed. Known issue.
+     - ``ovf_fill`` (known issue)
+   * - A11
+     - The walk's busy port was defined per book side in one place and per
+       book in another.
+     - Low
+     - The port is per book.
+     - ``make lint``

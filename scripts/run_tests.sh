@@ -10,7 +10,7 @@ cd "$root"
 logs=build/test
 jobs=${JOBS:-$(nproc)}
 parallel=${TEST_PARALLEL:-$(( jobs > 1 ? jobs / 2 : 1 ))}
-limit=${TEST_TIMEOUT:-1800}
+limit=${TEST_TIMEOUT:-3600}
 summary_re='^[A-Za-z0-9_]+: ([0-9]+) passed, ([0-9]+) failed$'
 
 export JOBS=$jobs

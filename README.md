@@ -5,23 +5,27 @@ builds 16 futures books holding up to 32,768 live orders from one stream of
 normalized exchange events, and publishes one record per event with the top of
 book and the levels the event changed. It runs on one 400 MHz clock, starts
 one event every 2 cycles, and keeps the best 34 levels of every book side in a
-register ladder and every level of a 4,096-tick window in SRAM.
+register ladder, every level of a sliding 4,096-tick window in SRAM, and
+deeper levels in a shared overflow store.
 
 ```
-             +-----------+   +------------+   +-------------------------+   +-----------+
- s_axis ---->|  ingress  |-->|   ordtab   |-->|  sched / ladder / deep  |-->|  egress   |----> m_axis
- (256-bit    | sequence, |   | 2 x 8,192  |   | one ladder pass a cycle |   | records,  |      (256-bit
-  events)    | stale,    |   | sets x 4   |   | store read-modify-write |   | output    |       records)
-             | epochs    |   | + stash,   |   | find-next and refills   |   | queue     |
-             +-----------+   | scrubber   |   +-------------------------+   +-----------+
-                             +------------+
- APB ------> regs (status, stale bits, sticky errors, counters, irq)
+             +-------------+   +------------+   +---------------------------+   +------------+
+ s_axis ---->|   ingress   |-->|   ordtab   |-->|  sched / ladder / deep    |-->|   egress   |--> m_axis
+ (256-bit    | sequence,   |   | 2 x 8,192  |   | one ladder pass a cycle,  |   | records,   |    (256-bit
+  events)    | stale,      |   | sets x 4   |   | level store, find-next,   |   | snapshot   |     records)
+             | epochs,     |   | + stash,   |   | refills, anchor slides,   |   | walk       |
+             | hold buffer |   | scrubber   |   | overflow store (256)      |   |            |
+             +-------------+   +------------+   +---------------------------+   +------------+
+                   ^ block a book while its slide moves levels |
+                   +-------------------------------------------+
+ APB ------> regs (status, stale bits, sticky errors, counters, snapshot request, irq)
 ```
 
 ## Features
 
 - AXI4-Stream input of one 256-bit event per beat (add, modify, delete,
-  execute, book clear) and output of one- or two-beat event records.
+  execute, book clear) and output of one- or two-beat event records and
+  one-beat snapshot records.
 - Per-book sequence check, stale marking on gaps and errors, and a book clear
   in one event by a per-book epoch.
 - Order table of two single-port halves of 8,192 sets of four ways with
@@ -32,14 +36,21 @@ register ladder and every level of a 4,096-tick window in SRAM.
 - Level store and two-level occupancy bitmap for a 4,096-key window per book
   side, with find-next returning up to four keys in 3 cycles and refills
   patched by the events that pass them.
-- APB4 registers with sticky errors, counters and an interrupt, and a C
-  register header in `sw/sdw_regs.h`.
+- A 256-level overflow store shared by all books for levels deeper than their
+  window. Anchors slide in 64-tick steps when the touch leaves the guard
+  band. A slide with nothing to move switches the anchor without stopping any
+  event. A slide that moves levels spills them to or restores them from the
+  overflow store while its own book waits in an 8-beat ingress hold buffer
+  and other books keep flowing.
+- Snapshot walk of one book through APB, in short chunks taken while the book
+  is quiet, with its records in the same stream as the book's event records.
+- APB4 registers with sticky errors, counters, overflow and stash levels, an
+  interrupt, and a C register header in `sw/sdw_regs.h`.
 
 The block's behaviour at its ports is specified in `doc/interface.rst`, the
 internal pipeline in `doc/microarchitecture.rst`, the review findings in
 `doc/design_review.rst`, the tests in `doc/test_plan.rst`, and what is not
-built or not met in `doc/known_issues.rst`. Anchor sliding, the snapshot walk
-and the connection of the overflow store are not built yet.
+built, not met or weak in `doc/known_issues.rst`.
 
 ## Running
 
