@@ -19,15 +19,18 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - A slide that has levels to move stops every book, and events accepted
-       meanwhile lose the 10-cycle bound.
-     - Until ingress holds the beats of one book, the move engine stops every
-       event start through the ingress room signal and runs once no event is
-       in flight. The per-book block is an output of the scheduler but is not
-       connected. A slide with nothing to move keeps the bound. The move
-       engine handles one level in about 4 cycles after a wait of about 12
-       cycles, so a slide of 4 levels ends about 30 cycles after its trigger
-       against the requirements' 24.
+     - Events of a book whose slide moves levels lose the 10-cycle bound,
+       and such slides miss the 24-cycle budget.
+     - The book is held at ingress while the move engine works on it. Events
+       of other books keep starting, and a slide with nothing to move holds
+       nothing. Holding a beat costs its start slot, so with input at exactly
+       one beat every 2 cycles the held beats are caught up only in input
+       gaps and ``s_axis_tready`` can fall. One engine serves every book, so
+       slides that move levels in several books run one after another. In
+       the ``levelpipe`` unit test (``make test``, seeds 1 to 3) an engine
+       slide that moved at most 4 levels took up to 36 cycles from its S+6
+       decision to the anchor switch, and a spill of about 40 levels took
+       394 cycles. The top-level slide tests measure the same (K24).
    * - K2
      - Refills do not search the overflow store.
      - A refill that finds the window exhausted while the side still has
@@ -37,74 +40,92 @@ reasoning or by a probe. Each line gives the reason.
        ladder then no longer equals the best levels of both stores. No test
        run here reached this state.
    * - K3
-     - The snapshot walk is not built.
-     - SNAP_CTRL, SNAP_STATUS and CNT_SNAPSHOT read 0. The snapshot records
-       are specified but never sent.
+     - Events of a book held by a snapshot chunk have no latency bound.
+     - A chunk holds the book's new events at the input while it reads up to
+       8 levels and queues their records. Other books are not held. In the
+       ``snap`` unit test, whose store ports answer after random delays, a
+       chunk held its book for up to 109 cycles. A book that receives more
+       beats in that time than the input hold buffer takes drops
+       ``s_axis_tready``. A walk record that has waited 16 cycles takes the
+       next free output beat, so in that test 1 to 5 event records per seed
+       (about 20 walks) left one cycle later than without the walk.
    * - K4
-     - ``make synth`` of the full design has not completed, so no timing
+     - ``make synth`` of the whole block has not completed, so no timing
        figure for the whole block exists.
-     - Synthesis of the ladder alone spent 3,271 s in abc, and a flat run of
-       the whole block needs over 10 GB. Units were synthesized one at a time
-       with the same configuration through the flow's ``synth-report``
-       target, as ``syn/README.rst`` describes. Worst setup slack at the slow
-       corner: ladder +130 ps, egress +479 ps, regs +181 ps, ordtab +478 ps
-       and ingress +19 ps once nets driving the RAM macros were buffered. The
-       deep store misses by 1,531 ps in the find-next stage from the leaf read
-       to the key registers, where a serial first-bit scan followed the read
-       mux. That scan has since been replaced by a log-depth prefix count and
-       the two-word merge moved to the next stage, which has not been
-       synthesized again. The scheduler was
-       not synthesized because the run ran out of memory. Because the macros
-       are black boxes, nets driving macro pins are not buffered by
-       synthesis, so raw synthesis slack reads far worse than these figures.
+     - A flat run needed over 10 GB. A hierarchical run
+       (``SYNTH_HIERARCHICAL=1``) of the design before anchor sliding was
+       stopped after 2 h 12 min, with 26 of its 28 modules through abc,
+       because the machine ran out of memory while other builds ran. Units
+       were synthesized alone with the same configuration (``make synth
+       TOP=...``, slow corner): egress +479 ps, regs +181 ps and ordtab
+       +478 ps once nets driving the RAM macros were buffered; ingress with
+       its hold buffer +130 ps overall and +1,686 ps from flop to flop, its
+       worst path running from port to port. The ladder, since its pass
+       result was registered, was synthesized only with 2 of its 16 books:
+       +1,068 ps from flop to flop and +169 ps from the pass request ports,
+       which carry the 40% port delay in a unit run. The deep store missed by
+       1,531 ps in find-next before that scan was rewritten, and neither it,
+       the scheduler with its slide engine, nor the overflow store has been
+       synthesized since. Because the macros are black boxes, nets driving
+       macro pins are not buffered by synthesis; ``syn/report.sh`` lists those
+       paths apart from the flop-to-flop paths. ``make pnr`` does not exist
+       yet.
    * - K5
      - Coverage and formal proofs are not built, and ``make mutants`` is not
        run by ``.ci/run``.
      - The invariants of the requirements are asserted in simulation only.
-       All 30 mutants in ``dv/mutants`` have been run: 27 were killed and 3
-       survived. M12 (refill tail default) and M26 (find-next first-word
-       default) are believed equivalent by the reasoning in the mutant
-       table, which is not yet proved with eqy. M19 (find-next read gate)
-       is open and needs directed level-pipeline cases or a proof. Because
-       ``make mutants`` fails on these survivors, CI does not run it yet.
-       M01 is killed only by the top-level ``errors`` test, and the ingress
-       unit test needs per-event checks of the drop, stale and error fields.
+       Of the 30 mutants in ``dv/mutants``, M12 (refill tail default) and
+       M26 (find-next first-word default) survive and carry the two allowed
+       waivers, as equivalent by the reasoning in the mutant table. Their
+       eqy proofs (``make mutants-proofs``) are undecided. For M26 the valid,
+       tag and count outputs are proved and the key and exhausted outputs
+       are open, and the M12 proof has not reached its solver. M19 is killed
+       by an idle-search check of the ``levelpipe`` unit test, which no
+       record-level check would see. A full ``make mutants`` run has not been
+       timed on an idle machine, and the runs since the table's last full
+       pass have rechecked only some rows (see the mutant table). The RTL has
+       changed since, so several rows' lines have moved or gone.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
-     - No beat offered at one per 2 cycles is ever held off, whatever its
-       phase, and the top-level tests count zero held-off beats. Keeping the
-       signal high in that cycle would let a burst beat start 3 cycles after
-       acceptance and break the 10-cycle bound.
+     - No beat offered at one per 2 cycles is ever held off by this,
+       whatever its phase. Keeping the signal high in that cycle would let a
+       burst beat start 3 cycles after acceptance and break the 10-cycle
+       bound.
    * - K7
-     - Reserve refill time.
-     - In the ``levelpipe`` unit test the reserve was refilled within 8 cycles
-       after 465 of 466 deletes of the drain, the first taking 10 cycles.
-       Under one price-changing modify every 2 cycles, 493 of 498 reserve
-       refills took more than 8 cycles (at most 20), because each modify takes
-       the spare store read. The ladder stayed at 24 levels or more and every
-       record was exact. Level 32 itself is always refilled
-       at once from the reserve in these runs.
+     - Reserve refill time under price-changing modifies.
+     - In ``modify_stream`` 18,925 of 18,991 price-changing modifies left
+       fewer than 32 visible levels while the side held 48, and the longest
+       such stretch lasted 3,679 cycles, because each modify takes the spare
+       store read. Every record was exact. The requirement's 8-cycle figure
+       covers deletes and executes. Those met it in every passing top-level
+       test (at most 3 cycles, in ``drain``), and missed it in the slide
+       tests where levels wait in the overflow store (K2, K24).
    * - K8
-     - OVF_LEVEL and CNT_SLIDE read 0, and the snapshot walk's scheduler
-       ports are tied off.
-     - The scheduler drives ``sched_regs_slide`` and ``sched_regs_slide_side``
-       and the overflow store drives its occupancy and high water, but the
-       register block has no ports for them yet. The snapshot clients of the
-       scheduler are tied to 0 in ``sdw_top`` until the walk is built.
+     - The anchor release case has not been reproduced.
+     - Per-side level totals now release an empty side's anchor with the
+       event that empties it. The ``anchor_release`` test (24 cases of sides
+       emptied at full rate, then an add 5,000 ticks away) passes, but no
+       case reached an empty ladder above remaining levels.
    * - K9
-     - Order-table entries of events behind an event that finds the
-       overflow store full.
+     - Order-table entries of events behind an event that finds the overflow
+       store full.
      - Events of the same book already past the order table still write
        their table entries, while the model leaves them out. The book is
        stale, so this shows only as stash occupancy until the book is
        cleared.
    * - K10
-     - Scrubber pass-start hazard (review finding S7) has no directed test.
-     - The fix is in place and is exercised only by random traffic.
+     - The scrubber pass-start hazard (review finding S7) is tested by a
+       sweep whose sensitivity is limited.
+     - The ``ordtab`` unit test writes a set of book 12 in one of the first
+       three sets of half 0 and clears the book 0 to 14 cycles before a pass
+       completes, in 24 rounds, then wraps the book's epoch and adds the old
+       ID again. A way left behind the pass would sit in a set that the next
+       pass reads in its first few cycles, usually before the wrapping clear
+       is released, so the sweep would miss most such faults.
    * - K11
-     - Unit reference models of the order table, ladder, overflow store and
-       registers were written by the units' designers.
+     - Unit reference models of the order table, ladder, overflow store,
+       registers and snapshot walk were written by the units' designers.
      - They follow the specification, not the RTL, but are not independent of
        their designers. The top-level reference model is independent.
    * - K12
@@ -112,76 +133,109 @@ reasoning or by a probe. Each line gives the reason.
      - The order count field is 16 bits.
    * - K13
      - Review cases S1 and S2 (the ladder draining during a slide, and a
-       short-lived level during a slide) are tested at the top level only
+       short-lived level during a slide) are checked at the top level only
        through records.
      - ``slide_drain`` and case S2 of ``slide_corners`` check every record
-       and then empty the book so that every level shows as the touch. A
-       snapshot check waits for the walk.
+       and then empty the book so that every level shows as the touch. They
+       take no snapshot.
    * - K14
-     - Books overtake one another only behind a parked record.
-     - No event waits once started. A record is parked only when its event
-       starts a better slide while the overflow store has fewer than 64 free
-       entries.
-   * - K15
      - A level lost by a spill is reported with the next record of the book
-       when the store had 64 or more free entries at the trigger.
-     - The trigger's own record has then already left. Events of the book
-       already in flight behind the trigger are applied, although the model
-       treats them as events of a stale book, so their records can differ.
-   * - K16
+       when the overflow store had 64 or more free entries at the trigger.
+     - Only a record whose slide starts with fewer than 64 free entries is
+       parked. Otherwise the trigger's own record has already left, and
+       events of the book already in flight behind it are applied, although
+       the model treats them as events of a stale book (review finding A10).
+   * - K15
      - A modify with both changes deeper than the window that wraps a
        quantity or finds the overflow store full does not drop the book's
        next event if that event starts two cycles later.
      - The second change's result returns in S+6, after the next event's
        ladder pass in S+3 has committed.
-   * - K17
+   * - K16
      - A slide started by an append pass always takes the move engine.
      - Only event passes carry the change checks of the fast path. An append
        changes the top only when the ladder was empty.
+   * - K17
+     - OVF_LEVEL's high water can exceed the model's.
+     - The model takes the high water once per event, after the event's
+       slide, as the Overflow Store section of the specification counts
+       occupancy. The store counts every cycle, so a level that an event
+       creates deeper than the window and its own slide then restores is
+       counted. The ``errors`` test (seed 4) reads 0x0002_0000 where the
+       model gives 0x0001_0000.
    * - K18
-     - The new scheduler paths have not been synthesized.
-     - The longest new paths are the S+5 anchor release, which starts at the
-       level store read, the S+6 fast path test with its 33-bit subtracts, and
-       the overflow op valid, which depends on the event's commit.
+     - A held write drains only into the level store.
+     - An entry whose key lies deeper than the new window after the slide
+       waits for ever, and the level is then held only by the ladder. This
+       needs a second add that moves the touch more than a window better
+       before the first held write has drained, a few cycles. No test
+       reaches it and no check asserts it.
    * - K19
-     - The directed part of the ``errors`` test holds the input.
-     - Its window cases now slide, and with the traffic of one book at a
-       time the hold buffer fills, so ``s_axis_tready`` falls for 20
-       cycles and the paced test fails. ERR_OVF_FULL is raised by a directed
-       fill of the store and ERR_WINDOW is never raised.
+     - ``sdw_sched.sv`` holds more than 600 lines of logic.
+     - The event path, the overflow port, the level totals, the stale
+       requests and the anchors are in one module. The slide engine, held
+       writes and parked records are already split out.
    * - K20
-     - The slide tests ``uc3_limit_move``, ``uc3_walk``, ``ovf_fill``,
-       ``slide_corners`` and ``slide_drain`` fail.
-     - Run on the merged scheduler with every register starting at 0
-       (``+verilator+rand+reset+0``), every record of ``uc3_limit_move``,
-       ``slide_corners`` and ``slide_drain`` equals the model, and
-       ``uc3_limit_move`` matches all 790 slides to pulses in order. The
-       tests fail on the slide budget (716 of 740 slides of at most 4 levels
-       over 24 cycles, at most 75), on 766 late records of events that slide
-       nothing (at most 84 cycles, 507 of them in books that were not
-       sliding), on held-off input, and on OVF_LEVEL and CNT_SLIDE (K8).
-       ``slide_corners`` sees 31 pulses for 74 model slides. ``ovf_fill``
-       misses the stale flag on the record of a spill that fills the store
-       (events 5,960 and 12,963). ``uc3_walk`` stops on the bound checker
-       ``ovf_deeper_than_window`` after about 364,000 cycles.
-   * - K23
-     - The merged design depends on its initial state.
-     - From random initial state, as every top-level test runs, the first
-       events of several books never get a record and the input stops
-       within 40 events (``uc1_mixed`` seed 1: the add of book 9 accepted
-       at cycle 8,212). From an all-zero state 3,000 events of
-       ``uc1_mixed`` pass. OVF_LEVEL, CNT_SLIDE and SNAP_STATUS read nonzero
-       values without any cause, so they are not reset either.
+     - The walk's window search starts strictly after the anchor key.
+     - Find-next cannot search from a key before the window, so a level at
+       exactly the anchor key would be missed. The touch of a quiet book lies
+       in the guard band, at least 256 keys above the anchor, so that key
+       holds no level.
    * - K21
-     - A late record's cause is inferred, not observed.
-     - The slide tests list every record over 10 cycles with the slides of
-       its own and of other books pending when it was accepted. The
-       specification's exception for a record that waits for a refill while
-       a sliding side's ladder is empty is not told apart, so such a record
-       fails the test.
+     - A book cleared often under full-rate traffic holds the input.
+     - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input
+       was held off for 13,309 cycles and a record waited 9,908 cycles,
+       because a clear waits while its book has been cleared 15 times since
+       the start of the last completed pass, and a pass takes 25,000 to
+       54,000 cycles at the full rate. This follows the specification's
+       Epoch Reuse section. The test reports stalls and latency and does not
+       check them.
    * - K22
-     - Slide latency is measured at an internal net.
-     - The slide tests take the end of a slide from the pulse of
-       ``sched_regs_slide`` inside ``sdw_top``, not from a port, and match
-       pulses to the model's slides in order per book side. A design that
-       merges or splits anchor moves fails the match and CNT_SLIDE.
+     - A late record's cause is inferred, and slide latency is measured at an
+       internal net.
+     - The slide tests list every record over 10 cycles with the slides of
+       its own and of other books pending when it was accepted, and do not
+       tell apart the specification's exception for a record that waits for a
+       refill. They take the end of a slide from the pulse of
+       ``sched_regs_slide`` inside ``sdw_top`` and match pulses to the
+       model's slides in order per book side.
+   * - K23
+     - The ladder's registered write-back has had no independent review.
+     - The pass result is written back one cycle later with a same-book
+       bypass. It keeps the ports and the stage plan, and its unit test
+       counts chained passes and selections taken from the result register.
+   * - K24
+     - Eight top-level tests fail: ``uc3_limit_move``, ``uc3_walk``,
+       ``slide_corners``, ``slide_drain``, ``sliding_cases``, ``ovf_fill``,
+       ``ovf_recovery`` and ``snapshot``.
+     - They stay in the suite and are listed in ``dv/tb/known_failures``, so
+       ``make test`` reports them without failing. In all of them every
+       record equals the model except the stale flag of three ``ovf_fill``
+       records. ``uc3_limit_move`` (seed 21) matched all 790 slides to their
+       pulses, but 696 of the 740 slides that moved at most 4 levels took over
+       24 cycles (at most 114), 6,207 records came later than 10 cycles (at
+       most 93, 4,198 of them behind a slide of their own book) and
+       ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22) kept all 300,000
+       records exact, but the block moved its anchors 8,036 times where the
+       model slid 12,952 times (5,031 model slides never matched), so
+       OVF_LEVEL ends at 80 where the model has 51. With more levels left in
+       the overflow store, which refills do not search (K2), ladders stayed
+       below 32 visible levels for long stretches, and records were up to 253
+       cycles late. The cause of the missing anchor moves is not found yet.
+       ``slide_corners``, ``slide_drain`` and
+       ``sliding_cases`` fail on records of their own book held behind a
+       slide and on held-off input (K1); one slide of 3 levels in
+       ``slide_corners`` took 61 cycles. ``ovf_fill`` (seed 23) sees a level
+       lost by a spill into a full store reported one record late, so the
+       spilling event shows stale 0 and CNT_ERR[8] is one short (K14).
+       ``ovf_recovery`` (seed 19) sees deletes leave 31 visible levels for up
+       to 488 cycles while the side's next levels lie in the overflow store,
+       which refills do not search (K2). ``snapshot`` (seed 16) ends every walk
+       with the consumer's book equal to the model's, including walks through
+       the 500-level drain, but events of a walked book wait up to 67 cycles
+       and ``s_axis_tready`` fell 5 times (K3).
+   * - K25
+     - The FIFO unit test misses a write enable that ignores ``full``.
+     - A mutant with ``!full`` removed from the write enable survived that
+       test in a trial run of the mutant runner. The FIFO's users and bound
+       checker were not part of that run.

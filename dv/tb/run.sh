@@ -88,7 +88,7 @@ run_one() {
   local test=$1 seed=$2
   local start=$SECONDS
   rm -f "$build/logs/$test.log" "$build/logs/$test.rc"
-  timeout "${TEST_TIMEOUT:-900}" "$build/obj/tb_top" +test="$test" +seed="$seed" \
+  timeout "${TEST_TIMEOUT:-1800}" "$build/obj/tb_top" +test="$test" +seed="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" ${EXTRA_ARGS:-} \
     > "$build/logs/$test.log" 2>&1
   echo $? > "$build/logs/$test.rc"

@@ -71,19 +71,25 @@ what is missing and runs the same command.
 
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
-compared bit for bit with the C reference model.
+compared bit for bit with the C reference model. Eight top-level tests fail
+and are reported as known failures (`dv/tb/known_failures`, K24 in
+`doc/known_issues.rst`); their figures are marked below.
 
-| Result                                               | Target            | Measured                     |
-|------------------------------------------------------|-------------------|------------------------------|
-| Events in the mixed 16-book test                     | 1,000,000         | 1,000,000, all records exact |
-| Accept-to-record latency, input at one per 2 cycles  | at most 10 cycles | 9 cycles                     |
-| Latency of a back-to-back input burst                | at most 10 cycles | 10 cycles                    |
-| Offered beats held off at one event per 2 cycles     | none              | none                         |
-| Cycles with an empty ladder while the side has levels, 500-level drain | none | none (`levelpipe` unit test) |
-| Level 32 shown again after a delete or execute, every top-level test | at most 8 cycles | at most 7 cycles (`modify_stream`) |
-| Modify stream, one per 2 cycles, latency             | at most 10 cycles | 8 cycles                     |
-| Orders placed without a stash overflow               | 32,768            | 32,768                       |
-| Scrubber pass at full event rate                     | none stated       | 25,320 to 54,444 cycles      |
+| Result                                                        | Target            | Measured                                  |
+|---------------------------------------------------------------|-------------------|-------------------------------------------|
+| Events in the mixed 16-book test                              | 1,000,000         | 1,000,000, all records exact              |
+| Accept-to-record latency, input at one per 2 cycles           | at most 10 cycles | 9 cycles                                  |
+| Latency of a back-to-back input burst                         | at most 10 cycles | 10 cycles                                 |
+| Offered beats held off at one event per 2 cycles, mixed test  | none              | none                                      |
+| Level 32 shown again after a delete or execute, passing tests | at most 8 cycles  | at most 3 cycles (`drain`)                |
+| Modify stream, one per 2 cycles, latency                      | at most 10 cycles | 8 cycles                                  |
+| Orders placed without a stash overflow                        | 32,768            | 32,768                                    |
+| Scrubber pass at full event rate                              | none stated       | 25,320 to 54,444 cycles (`ordtab` unit)   |
+| Slides of at most 4 levels, trigger accept to anchor switch   | at most 24 cycles | up to 114 cycles, 696 of 740 over (`uc3_limit_move`, failing) |
+| Latency of events that slide no anchor, limit-move test       | at most 10 cycles | up to 93 cycles (`uc3_limit_move`, failing) |
+| Records exact in the guard-band walk, 300,000 events          | all               | all; anchor moves 8,036 against the model's 12,952 (`uc3_walk`, failing) |
+| Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, failing on latency) |
 
-Synthesis, layout, coverage, formal proofs and mutation runs are not part of
-this release's measured results (see `doc/known_issues.rst`).
+`make synth` has not completed for the whole block, and layout, coverage and
+formal proofs are not built. `make mutants` runs the mutant table outside CI
+(see `doc/known_issues.rst`, K4 and K5).
