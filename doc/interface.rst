@@ -510,9 +510,9 @@ Bit   Name             Case                                  Action
 5     ERR_ZERO_QTY     Add, modify or execute of quantity 0  Dropped, book stale
 6     ERR_OVER_EXEC    Execute above remaining quantity      Order removed, stale
 7     ERR_STASH_FULL   Both sets and stash full              Dropped, book stale
-8     ERR_OVF_FULL     Overflow store full (not built)       Level dropped, stale
+8     ERR_OVF_FULL     Overflow store full                   Level dropped, stale
 9     ERR_QTY_OVF      Level quantity above 2^32 - 1         Applied, book stale
-10    ERR_WINDOW       Key outside the window                Dropped, book stale
+10    ERR_WINDOW       Never raised (section 5.7)            None
 11    ERR_SNAP_BUSY    Snapshot request while one runs       Request ignored
 ====  ===============  ====================================  =====================
 
