@@ -224,11 +224,14 @@ ID is compared with the restated one.
 
 The directed part of the ``errors`` test raises ERR_SEQ_GAP, ERR_TYPE (types 0,
 6 and 7), ERR_DUP_ADD, ERR_UNKNOWN, ERR_ZERO_QTY (add and execute),
-ERR_OVER_EXEC, ERR_STASH_FULL (25 orders on one pair of sets), ERR_QTY_OVF
-and ERR_WINDOW (ask, bid and modify) on separate books. It then clears
+ERR_OVER_EXEC, ERR_STASH_FULL (25 orders on one pair of sets) and
+ERR_QTY_OVF on separate books, and ERR_OVF_FULL by a directed fill of the
+overflow store. The former window cases (ask, bid and modify far from the
+touch) now slide the anchor and raise nothing. It then clears
 books 0 to 10 and adds an order to each. Book 11 stays stale. Books 12 to 15
-then take an error raised in each unit (ERR_UNKNOWN, ERR_OVER_EXEC,
-ERR_WINDOW and ERR_DUP_ADD) followed in the very next slot by the book's next
+then take an error raised in each unit (ERR_UNKNOWN, ERR_OVER_EXEC and
+ERR_DUP_ADD, and a far add that now slides instead) followed in the very next
+slot by the book's next
 event or by its clear, so the event right behind an error must be dropped and
 a stale request that reaches ingress after the clear must be ignored.
 
