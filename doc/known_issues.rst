@@ -55,7 +55,10 @@ reasoning or by a probe. Each line gives the reason.
      - A flat run needed over 10 GB. A hierarchical run
        (``SYNTH_HIERARCHICAL=1``) of the design before anchor sliding was
        stopped after 2 h 12 min, with 26 of its 28 modules through abc,
-       because the machine ran out of memory while other builds ran. Units
+       because the machine ran out of memory while other builds ran. A
+       third hierarchical run, of the design with anchor sliding, was
+       stopped after 65 minutes in technology mapping for the same reason.
+       Units
        were synthesized alone with the same configuration (``make synth
        TOP=...``, slow corner): egress +479 ps, regs +181 ps and ordtab
        +478 ps once nets driving the RAM macros were buffered; ingress with
