@@ -14,6 +14,7 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "table.csv"
+REMOVED = ROOT / "dv" / "mutants" / "removed.csv"
 SEED = 20261220
 DRAW_SIZE = 30
 MIN_PER_UNIT = 2
@@ -411,9 +412,9 @@ def shuffled(rows, seed, work):
     return [rows[int(line.split("\t")[0])] for line in result.stdout.splitlines()]
 
 
-def pick(order, count, per_unit):
+def pick(order, count, per_unit, control):
     chosen = []
-    quota = {"control": count // 2, "data": count - count // 2}
+    quota = {"control": control, "data": count - control}
 
     def take(row):
         chosen.append(row)
@@ -452,8 +453,10 @@ def write_table(rows):
         writer.writerows(rows)
 
 
-def read_table():
-    with TABLE.open(newline="") as handle:
+def read_table(path=TABLE):
+    if not path.exists():
+        return []
+    with path.open(newline="") as handle:
         return list(csv.DictReader(handle))
 
 
@@ -477,26 +480,34 @@ def main():
         return 0
 
     existing = []
+    removed = []
     if args.add is None:
         if TABLE.exists():
             print(f"{TABLE} exists, the draw runs once (use --add N)")
             return 1
         count, seed, per_unit = DRAW_SIZE, SEED, MIN_PER_UNIT
     else:
+        # Removed rows count as drawn, so neither their ids nor their lines
+        # come back
         existing = read_table()
-        count, seed, per_unit = args.add, SEED + len(existing), 0
-        drawn = {(r["file"], r["old"]) for r in existing}
-        rows = [r for r in rows if (r["file"], r["old"]) not in drawn]
+        removed = read_table(REMOVED)
+        every = existing + removed
+        count, seed, per_unit = args.add, SEED + len(every), 0
+        drawn = {" ".join(r["old"].split()) for r in every}
+        rows = [r for r in rows if " ".join(r["old"].split()) not in drawn]
 
+    # Added rows restore the even split of the rows in the table
+    control = sum(r["class"] == "control" for r in existing)
+    wanted = (len(existing) + count) // 2 - control
     order = shuffled(rows, seed, pathlib.Path(args.work))
-    chosen = pick(order, count, per_unit)
+    chosen = pick(order, count, per_unit, min(max(wanted, 0), count))
     if len(chosen) < count:
         print(f"only {len(chosen)} lines could be drawn of {count}")
         return 1
 
     # Each row draws its fault from the operators that apply to its line
     table = list(existing)
-    next_id = len(existing) + 1
+    next_id = 1 + max((int(r["id"][1:]) for r in existing + removed), default=0)
     for row in chosen:
         operator, new = random.Random(f"{seed}:{row['file']}:{row['line']}").choice(row["faults"])
         new_line = new.strip()

@@ -84,45 +84,60 @@ for row in sorted(rows, key=lambda r: r[0]):
 EOF
 }
 
-# Finds the row's old text in its file, whatever line it is on now, and puts
-# the new text in its place. Where the text is on several lines, the one
-# below the row's line above is taken. The line number found is printed.
+# Finds the row's old text, whatever line it is on now, and puts the new text
+# in its place. Text is compared with its spacing collapsed, so a realigned
+# line is still found. Where the text is gone from the row's file, every RTL
+# file is searched, because a line can move into a package or a new module.
+# Where the text is on several lines, the one below the row's line above is
+# taken. The file and line found are printed.
 apply_row() {
   python3 - "$table" "$1" "$2" << 'EOF'
 import csv, pathlib, sys
 table, mutant, copy = sys.argv[1:]
 with open(table, newline="") as handle:
     row = next(r for r in csv.DictReader(handle) if r["id"] == mutant)
-path = pathlib.Path(copy) / row["file"]
-if not path.is_file():
-    print(f"{row['file']} is gone")
-    sys.exit(3)
-lines = path.read_text().split("\n")
+copy = pathlib.Path(copy)
 
 
-def above(index):
+def plain(text):
+    return " ".join(text.split())
+
+
+def above(lines, index):
     for text in reversed(lines[:index]):
         if text.strip():
-            return text.strip()
+            return plain(text)
     return ""
 
 
-found = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+def search(names):
+    found = []
+    for name in names:
+        lines = (copy / name).read_text().split("\n")
+        found += [(name, lines, i) for i, text in enumerate(lines)
+                  if plain(text) == plain(row["old"])]
+    return found
+
+
+home = row["file"]
+found = search([home]) if (copy / home).is_file() else []
 if not found:
-    print(f"the old text is gone from {row['file']}")
+    others = sorted(str(p.relative_to(copy)) for p in (copy / "rtl").rglob("*.sv"))
+    found = search([name for name in others if name != home])
+if not found:
+    print(f"the old text is gone from {home} and every other RTL file")
     sys.exit(3)
 if len(found) > 1:
-    where = ", ".join(str(i + 1) for i in found)
-    found = [i for i in found if row.get("above") and above(i) == row["above"]]
+    where = ", ".join(f"{name}:{i + 1}" for name, _, i in found)
+    found = [f for f in found if row.get("above") and above(f[1], f[2]) == plain(row["above"])]
     if len(found) != 1:
-        print(f"the old text is on lines {where} of {row['file']} and its line above "
-              f"picks {len(found)} of them")
+        print(f"the old text is on lines {where} and its line above picks {len(found)} of them")
         sys.exit(3)
-index = found[0]
+name, lines, index = found[0]
 text = lines[index]
 lines[index] = text[:len(text) - len(text.lstrip())] + row["new"]
-path.write_text("\n".join(lines))
-print(index + 1)
+(copy / name).write_text("\n".join(lines))
+print(f"{name}:{index + 1}")
 EOF
 }
 
@@ -143,8 +158,8 @@ for row in rows:
         continue
     number, status = outcome[row["id"]]
     row["status"] = status
-    if number.isdigit():
-        row["line"] = number
+    if ":" in number:
+        row["file"], row["line"] = number.rsplit(":", 1)
     if row["in_ci"].lower().startswith("yes"):
         continue
     first = row["tests"].split()[0].replace(":", "-")
@@ -460,7 +475,7 @@ for row in "${ordered[@]}"; do
       [[ $in_ci == yes ]] && blocking=$((blocking + 1))
       ;;
   esac
-  printf '%-4s %-12s line %-4s in CI %-3s  %s%s\n' "$mutant" "$unit" "$number" "$in_ci" \
+  printf '%-4s %-12s at %-30s in CI %-3s  %s%s\n' "$mutant" "$unit" "$number" "$in_ci" \
     "$result" "$mark"
 done
 
