@@ -13,6 +13,7 @@ module sdw_deep_find_eqv
     input book_side_t       sched_find_side_f0,
     input key_t             sched_find_key_f0,
     input key_t             sched_find_anchor_f0,
+    input logic             sched_find_first_f0,
 
     input leaf_bits_t [NumBookSides-1:0] deep_find_summary,
     input logic                          deep_find_write_valid,
@@ -77,6 +78,7 @@ module sdw_deep_find_eqv
       .sched_find_side_f0     (sched_find_side_f0),
       .sched_find_key_f0      (sched_find_key_f0),
       .sched_find_anchor_f0   (sched_find_anchor_f0),
+      .sched_find_first_f0    (sched_find_first_f0),
       .deep_find_summary      (deep_find_summary),
       .deep_find_write_valid  (deep_find_write_valid),
       .deep_find_write_side   (deep_find_write_side),

@@ -6,6 +6,7 @@ module fifo_harness #(
   parameter  int unsigned WIDTH  = 8,
   parameter  int unsigned DEPTH  = 4,
   parameter  int unsigned SALT   = 0,
+  parameter  bit          GUARD  = 1'b0,
   localparam int unsigned LevelW = $clog2(DEPTH + 1)
 ) (
   input  logic        clk,
@@ -57,6 +58,7 @@ module fifo_harness #(
   int           full_seen;
   int           empty_push_seen;
   int           both_seen;
+  int           guard_seen;
 
   function automatic logic [63:0] next_random();
     rng_state = rng_state ^ (rng_state << 13);
@@ -112,7 +114,9 @@ module fifo_harness #(
   endtask
 
   // One clock cycle from one falling edge to the next. Requests the model
-  // cannot take are withheld, because the checker forbids them.
+  // cannot take are withheld, because the checker forbids them. With GUARD
+  // set they are made anyway, and the model drops a push while full and a pop
+  // while empty. That build leaves the checker out.
   task automatic cycle(input string case_name, input bit want_push, input bit want_pop);
     bit    do_push;
     bit    do_pop;
@@ -121,13 +125,14 @@ module fifo_harness #(
     do_push   = want_push && (model.size() < DEPTH);
     do_pop    = want_pop && (model.size() != 0);
     data      = random_word();
-    push      = do_push;
-    pop       = do_pop;
+    push      = GUARD ? want_push : do_push;
+    pop       = GUARD ? want_pop : do_pop;
     push_data = data;
 
     if (model.size() == DEPTH) full_seen++;
     if (do_push && (model.size() == 0)) empty_push_seen++;
     if (do_push && do_pop) both_seen++;
+    if ((push && !do_push) || (pop && !do_pop)) guard_seen++;
 
     @(negedge clk);
     if (do_pop) void'(model.pop_front());
@@ -141,6 +146,7 @@ module fifo_harness #(
     full_seen       = 0;
     empty_push_seen = 0;
     both_seen       = 0;
+    guard_seen      = 0;
   endtask
 
   // A case also fails when the traffic it is meant to produce did not occur
@@ -222,6 +228,21 @@ module fifo_harness #(
     begin_case();
     repeat (RandomCycles) cycle("random_empty", chance(35), chance(80));
     end_case("random_empty", empty_push_seen > 0);
+
+    // Push while full, alone and with a pop, then pop while empty, alone and
+    // with a push
+    if (GUARD) begin
+      begin_case();
+      while (model.size() < DEPTH) cycle("guard", 1'b1, 1'b0);
+      repeat (2) cycle("guard", 1'b1, 1'b0);
+      cycle("guard", 1'b1, 1'b1);
+      while (model.size() < DEPTH) cycle("guard", 1'b1, 1'b0);
+      while (model.size() != 0) cycle("guard", 1'b0, 1'b1);
+      repeat (2) cycle("guard", 1'b0, 1'b1);
+      cycle("guard", 1'b1, 1'b1);
+      while (model.size() != 0) cycle("guard", 1'b0, 1'b1);
+      end_case("guard", guard_seen >= 6);
+    end
 
     // Reset with entries held, then push in the first cycle after it
     begin_case();

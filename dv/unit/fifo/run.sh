@@ -12,25 +12,36 @@ seeds=${SEEDS:-"1 2 3"}
 mkdir -p "$build"
 cd "$root"
 
-# Build
+# Build, once with the checker and once with pushes while full and pops
+# while empty. The checker forbids those, so the second build leaves it out.
 verilator --binary --timing --assert -Wall -Wno-fatal \
   --x-initial unique --x-assign unique \
   --timescale 1ns/1ps --top-module tb_fifo \
   -Mdir "$build/obj" -j "$jobs" \
   rtl/sdw_fifo.sv rtl/sva/sdw_fifo_sva.sv \
   dv/unit/fifo/fifo_harness.sv dv/unit/fifo/tb_fifo.sv \
-  > "$build/build.log" 2>&1 || {
-    tail -n 40 "$build/build.log"
+  > "$build/build.log" 2>&1 &&
+verilator --binary --timing --assert -Wall -Wno-fatal \
+  --x-initial unique --x-assign unique \
+  --timescale 1ns/1ps --top-module tb_fifo -GGUARD=1 \
+  -Mdir "$build/guard_obj" -j "$jobs" \
+  rtl/sdw_fifo.sv \
+  dv/unit/fifo/fifo_harness.sv dv/unit/fifo/tb_fifo.sv \
+  > "$build/guard_build.log" 2>&1 || {
+    tail -n 40 "$build/build.log" "$build/guard_build.log" 2> /dev/null
     echo "fifo: 0 passed, 1 failed"
     exit 1
   }
 
-# Run every seed and add up the cases
+# Run every seed of both builds and add up the cases
 passed=0
 failed=0
-for seed in $seeds; do
-  log=$build/seed$seed.log
-  if timeout 120 "$build/obj/Vtb_fifo" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+for run in $(printf 'obj:%s guard_obj:%s ' $seeds $seeds); do
+  folder=${run%%:*}
+  label=${folder%_obj}
+  seed=${run#*:}
+  log=$build/${folder%obj}seed$seed.log
+  if timeout 120 "$build/$folder/Vtb_fifo" +verilator+rand+reset+2 +verilator+seed+"$seed" \
        +seed="$seed" > "$log" 2>&1; then
     status=0
   else
@@ -45,11 +56,11 @@ for seed in $seeds; do
     passed=$((passed + seed_passed))
     failed=$((failed + seed_failed))
     grep -E '^FAIL' "$log" | head -n 20 || true
-    echo "fifo seed $seed: $counts"
+    echo "fifo ${label/#obj/checked} seed $seed: $counts"
   else
     failed=$((failed + 1))
     grep -E '^FAIL|Error|Assertion' "$log" | head -n 20 || true
-    echo "fifo seed $seed: failed (exit $status, ${summary:-no summary})"
+    echo "fifo ${label/#obj/checked} seed $seed: failed (exit $status, ${summary:-no summary})"
   fi
 done
 

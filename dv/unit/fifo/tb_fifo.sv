@@ -2,7 +2,9 @@
 // tb_fifo.sv : sdw_fifo testbench against a queue model
 // =============================================================================
 
-module tb_fifo;
+module tb_fifo #(
+  parameter bit GUARD = 1'b0
+);
 
   localparam int unsigned NumConfigs = 4;
   localparam int unsigned Timeout = 200000;
@@ -26,7 +28,8 @@ module tb_fifo;
   fifo_harness #(
     .WIDTH(257),
     .DEPTH(16),
-    .SALT (1)
+    .SALT (1),
+    .GUARD(GUARD)
   ) u_queue (
     .clk   (clk),
     .seed  (seed),
@@ -38,7 +41,8 @@ module tb_fifo;
   fifo_harness #(
     .WIDTH(8),
     .DEPTH(5),
-    .SALT (2)
+    .SALT (2),
+    .GUARD(GUARD)
   ) u_odd (
     .clk   (clk),
     .seed  (seed),
@@ -50,7 +54,8 @@ module tb_fifo;
   fifo_harness #(
     .WIDTH(3),
     .DEPTH(2),
-    .SALT (3)
+    .SALT (3),
+    .GUARD(GUARD)
   ) u_two (
     .clk   (clk),
     .seed  (seed),
@@ -62,7 +67,8 @@ module tb_fifo;
   fifo_harness #(
     .WIDTH(1),
     .DEPTH(1),
-    .SALT (4)
+    .SALT (4),
+    .GUARD(GUARD)
   ) u_one (
     .clk   (clk),
     .seed  (seed),
