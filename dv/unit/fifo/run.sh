@@ -36,7 +36,13 @@ verilator --binary --timing --assert -Wall -Wno-fatal \
 # Run every seed of both builds and add up the cases
 passed=0
 failed=0
-for run in $(printf 'obj:%s guard_obj:%s ' $seeds $seeds); do
+runs=""
+for folder in obj guard_obj; do
+  for seed in $seeds; do
+    runs+="$folder:$seed "
+  done
+done
+for run in $runs; do
   folder=${run%%:*}
   label=${folder%_obj}
   seed=${run#*:}
