@@ -44,7 +44,6 @@ module sdw_deep_find_eqv
   logic       [2:0] found_num_f3;
   logic             found_exhausted_f3;
   key_t       [3:0] found_keys_f3;
-  logic             reset_seen;
 
   logic             leaf_read_f1;
   leaf_addr_t       leaf_addr0_f1;
@@ -99,16 +98,9 @@ module sdw_deep_find_eqv
   // ---------------------------------------------------------------------------
   // Compared outputs
   // ---------------------------------------------------------------------------
-  // The scheduler takes a result only with its valid, and nothing is compared
-  // before the first reset, because the two designs start from unrelated
-  // register values.
-  initial reset_seen = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
-
-  assign find_sched_valid_f3     = reset_seen && found_valid_f3;
+  // The scheduler takes a result only with its valid. The proof starts the
+  // valid flops at zero, as a reset leaves them, and every other flop free.
+  assign find_sched_valid_f3     = found_valid_f3;
   assign find_sched_tag_f3       = find_sched_valid_f3 ? found_tag_f3 : '0;
   assign find_sched_num_f3       = find_sched_valid_f3 ? found_num_f3 : '0;
   assign find_sched_exhausted_f3 = find_sched_valid_f3 && found_exhausted_f3;
