@@ -20,6 +20,12 @@ module sdw_sched_refill_eqv
     input logic          sched_refill_clear_valid_s3,
     input book_t         sched_refill_clear_book_s3,
 
+    input logic                    sched_refill_pause,
+    input logic [NumBookSides-1:0] sched_refill_side_block,
+    input logic                    sched_refill_kill_valid,
+    input book_side_t              sched_refill_kill_side,
+    input logic [NumBookSides-1:0] sched_refill_ovf_levels,
+
     input ladder_status_t [NumBookSides-1:0] ladder_refill_status,
     input key_t           [NumBookSides-1:0] sched_refill_anchor_key,
 
@@ -49,8 +55,6 @@ module sdw_sched_refill_eqv
     output book_t      refill_sched_sel_book,
     output logic       refill_sched_op_valid,
     output ladder_op_t refill_sched_op,
-    output logic       refill_sched_release_valid,
-    output book_side_t refill_sched_release_side,
     output logic       refill_regs_search
 );
 
@@ -67,8 +71,6 @@ module sdw_sched_refill_eqv
   book_t                 unit_sel_book;
   logic                  unit_op_valid;
   ladder_op_t            unit_op;
-  logic                  unit_release_valid;
-  book_side_t            unit_release_side;
   logic                  unit_search;
   logic                  reset_seen;
 
@@ -89,6 +91,11 @@ module sdw_sched_refill_eqv
       .sched_refill_change1_s3      (sched_refill_change1_s3),
       .sched_refill_clear_valid_s3  (sched_refill_clear_valid_s3),
       .sched_refill_clear_book_s3   (sched_refill_clear_book_s3),
+      .sched_refill_pause           (sched_refill_pause),
+      .sched_refill_side_block      (sched_refill_side_block),
+      .sched_refill_kill_valid      (sched_refill_kill_valid),
+      .sched_refill_kill_side       (sched_refill_kill_side),
+      .sched_refill_ovf_levels      (sched_refill_ovf_levels),
       .ladder_refill_status         (ladder_refill_status),
       .sched_refill_anchor_key      (sched_refill_anchor_key),
       .refill_deep_find_valid_f0    (unit_find_valid),
@@ -115,8 +122,6 @@ module sdw_sched_refill_eqv
       .refill_sched_sel_book        (unit_sel_book),
       .refill_sched_op_valid        (unit_op_valid),
       .refill_sched_op              (unit_op),
-      .refill_sched_release_valid   (unit_release_valid),
-      .refill_sched_release_side    (unit_release_side),
       .refill_regs_search           (unit_search)
   );
 
@@ -146,8 +151,6 @@ module sdw_sched_refill_eqv
     refill_sched_sel_book      = refill_sched_sel_valid ? unit_sel_book : '0;
     refill_sched_op_valid      = reset_seen && unit_op_valid;
     refill_sched_op            = refill_sched_op_valid ? unit_op : '0;
-    refill_sched_release_valid = reset_seen && unit_release_valid;
-    refill_sched_release_side  = refill_sched_release_valid ? unit_release_side : '0;
     refill_regs_search         = reset_seen && unit_search;
   end
 
