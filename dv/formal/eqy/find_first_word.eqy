@@ -7,7 +7,7 @@
 #
 # The valid flops start at zero, as a reset leaves them. A result leaves the
 # pipeline 3 cycles after its request and depends on nothing older, so the
-# outputs are equal by induction over 4 cycles.
+# proof is an induction over 4 cycles.
 
 [gold]
 read_slang gold/rtl/sdw_pkg.sv gold/rtl/sdw_deep_find.sv gold/dv/formal/eqy/sdw_deep_find_eqv.sv --top sdw_deep_find_eqv
