@@ -13,6 +13,7 @@ module sdw_deep_find_eqv
     input book_side_t       sched_find_side_f0,
     input key_t             sched_find_key_f0,
     input key_t             sched_find_anchor_f0,
+    input logic             sched_find_first_f0,
 
     input leaf_bits_t [NumBookSides-1:0] deep_find_summary,
     input logic                          deep_find_write_valid,
@@ -43,7 +44,6 @@ module sdw_deep_find_eqv
   logic       [2:0] found_num_f3;
   logic             found_exhausted_f3;
   key_t       [3:0] found_keys_f3;
-  logic             reset_seen;
 
   logic             leaf_read_f1;
   leaf_addr_t       leaf_addr0_f1;
@@ -77,6 +77,7 @@ module sdw_deep_find_eqv
       .sched_find_side_f0     (sched_find_side_f0),
       .sched_find_key_f0      (sched_find_key_f0),
       .sched_find_anchor_f0   (sched_find_anchor_f0),
+      .sched_find_first_f0    (sched_find_first_f0),
       .deep_find_summary      (deep_find_summary),
       .deep_find_write_valid  (deep_find_write_valid),
       .deep_find_write_side   (deep_find_write_side),
@@ -97,16 +98,9 @@ module sdw_deep_find_eqv
   // ---------------------------------------------------------------------------
   // Compared outputs
   // ---------------------------------------------------------------------------
-  // The scheduler takes a result only with its valid, and nothing is compared
-  // before the first reset, because the two designs start from unrelated
-  // register values.
-  initial reset_seen = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
-
-  assign find_sched_valid_f3     = reset_seen && found_valid_f3;
+  // The scheduler takes a result only with its valid. The proof starts the
+  // valid flops at zero, as a reset leaves them, and every other flop free.
+  assign find_sched_valid_f3     = found_valid_f3;
   assign find_sched_tag_f3       = find_sched_valid_f3 ? found_tag_f3 : '0;
   assign find_sched_num_f3       = find_sched_valid_f3 ? found_num_f3 : '0;
   assign find_sched_exhausted_f3 = find_sched_valid_f3 && found_exhausted_f3;
