@@ -127,15 +127,15 @@ stash_recovery   11    Recovery flow on books 0 to 13 with an     Paced, latency
                        traffic, then a readback
 many_clears      17    150,000 events with 40 clears and          Paced, latency limit
                        replays of book 1, then a readback
-clear_wait       12    Sixteen clears of book 3 within one        Section 3.4
+clear_wait       12    Sixteen clears of book 3 within one        Section 3.5
                        scrubber pass
 clear_race       13    Clears right behind deletes, executes and  Paced, latency limit, no
                        modifies that start refills, 24 cases      stale book, readback
 anchor_release   14    Sides emptied at full rate, then an add    Paced, latency limit, no
                        5,000 ticks away, 24 cases                 error in the model
-reset_edges      15    Resets with the output stalled, during     Section 3.5
+reset_edges      15    Resets with the output stalled, during     Section 3.6
                        initialization and during a clear wait
-snapshot         16    Walks of every book after mixed traffic    Section 3.6
+snapshot         16    Walks of every book after mixed traffic    Section 3.7
                        and through the 500-level drain
 sliding_cases    18    Sides whose window empties while overflow  Paced, latency limit, no
                        holds their levels, and clears right       stale book, readback
@@ -160,9 +160,20 @@ slide_drain      25    Review case S1: 81 levels at the touch     Latency limit,
                        add 65 ticks better that spills the 128,
                        the best 34 levels deleted one per event
                        while it runs, then every order deleted
+empty_ladder     26    Ladders drained at one book's full rate    Latency limit, slide checks,
+                       above levels that lie below them, one      no stale book, section 3.9
+                       event of the side in the gap, 16 cases
+window_empty     27    Windows emptied while the overflow store   Latency limit, slide checks,
+                       holds levels of their side, 12 cases       no stale book, section 3.9
+modify_window    28    Orders moved from the ladder to beyond     Latency limit, slide checks,
+                       the window and back, both sides, all 16    no stale book, section 3.9
+                       books interleaved
+deep_refill      29    Sides of 60 levels, the deeper half or     Latency limit, slide checks,
+                       two thirds past the window, drained by     refill time, section 3.9
+                       deletes and executes, 12 cases
 ===============  ====  =========================================  ==============================
 
-Every test also measures the refill time of section 3.7.
+Every test also measures the refill time of section 3.8.
 
 The slide checks of the tests above are listed in the table below.
 
@@ -408,6 +419,56 @@ of a book side or a clear of its book changes its status, that an event pass
 moves the count by at most two, an append by zero to two, and that a clear
 leaves zero.
 
+Window and Overflow Cases
+-------------------------
+
+The tests ``empty_ladder``, ``window_empty``, ``modify_window`` and
+``deep_refill`` are directed and run in phases. Each phase offers its events
+one every 2 cycles, waits until every record has been compared, and then
+compares every register the model predicts, OVF_LEVEL and CNT_SLIDE among
+them. The last phase deletes every order, best first on each side, so every
+level shows as the touch in a record. Every case side sets its anchor *A*
+with its first level at *A* + 340. Each test ends with the model showing no
+stale book and no error, or its cases did not do what they were written for,
+and prints how many records differed from the model, how many were late and
+for how many cycles a ladder stood empty above remaining levels.
+
+The cases are given in the table below. Keys are offsets from *A*, and a key
+above *A* + 4,095 lies beyond the window.
+
+==============  ===============================================================
+Test            Cases
+==============  ===============================================================
+empty_ladder    36 lone-order levels from *A* + 340 and three levels below
+                them, at 480 to 500 (in the guard band), 2,000 to 2,500, 4,600
+                to 5,200 (overflow), or 2,000, 4,600 and 5,200. The 36 are
+                deleted best first, then after 0 to 2 events of the other side
+                comes an add at 341, an add below the remaining levels, a
+                delete, a partial execute or a modify of the best remaining
+                level, followed by adds at 340 and just below the remaining
+                levels. The books are built together and drained one at a time
+window_empty    Six levels from 340 and deep levels at 4,096 upward, or spread
+                over 4,100 to 20,070, or at 8,000 to 12,000. The six are
+                removed by deletes, by a full execute, or by a modify of the
+                last to 4,300, so the window empties and the side slides to its
+                first overflow level. One case adds at 340 right behind that
+                event, one empties both sides of its book in neighbouring
+                events. Where deep levels are left, the window is emptied again
+modify_window   40 levels from 340 and levels at 1,500, 1,501 and 7,000 on each
+                side. Orders at the touch, at level 10 and at level 33 move to
+                5,000, 6,000, 4,096, 4,095 and 20,000 and back. One order moves
+                to 200, which slides the anchor, and then to 4,500. Others move
+                between overflow keys, between window keys below the ladder,
+                and from overflow into the ladder. Bid and ask events alternate
+                and all 16 books are interleaved
+deep_refill     30 window levels 3 keys apart and 30 levels from 4,100 on, or
+                20 window levels and 40 levels 500 keys apart from 4,200 on.
+                Every level is removed best first by a delete or a full
+                execute, with a partial execute before every third in one
+                variant. Books 0 to 7 are drained one at a time, books 8 to 11
+                together
+==============  ===============================================================
+
 Running
 =======
 
@@ -435,7 +496,7 @@ The cases below are not checked by these tests.
   waits for a refill while a sliding side's ladder is empty is not told
   apart from other late records.
 * CNT_REFILL depends on the implementation and is not compared. IRQ_ENABLE
-  and IRQ_STATUS are checked only by the register rules of section 3.2.
+  and IRQ_STATUS are checked only by the register rules of section 3.3.
 * Level contents below the ladder are seen only through records and the
   readback of the recovery tests, because there is no snapshot to read them.
 

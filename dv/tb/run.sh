@@ -35,11 +35,16 @@ declare -A seeds=(
   [ovf_fill]=23
   [slide_corners]=24
   [slide_drain]=25
+  [empty_ladder]=26
+  [window_empty]=27
+  [modify_window]=28
+  [deep_refill]=29
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
 order+=" snapshot sliding_cases ovf_recovery"
 order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
+order+=" empty_ladder window_empty modify_window deep_refill"
 tests=${TESTS:-$order}
 
 cd "$root"
@@ -71,8 +76,13 @@ rm -f "$build/obj/tb_top"
 gcc -O2 -std=gnu11 -Wall -DSDW_DPI -I"$vroot/include/vltstd" -Idv/model \
   -c dv/model/sdw_model.c -o "$build/sdw_model.o" || fail_all "model build failed"
 
+# Each generated file is compiled alone and long model functions are split.
+# Otherwise -j groups every file into one translation unit per job, and gcc
+# spends most of the build on a few functions of 50,000 lines at -O2.
+split="--output-groups 0 --output-split-cfuncs 2000"
+
 # shellcheck disable=SC2086
-if ! verilator --binary --timing -j "$jobs" --assert \
+if ! verilator --binary --timing -j "$jobs" --assert $split \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
   --top-module tb_top -Mdir "$build/obj" -o tb_top -MAKEFLAGS "OPT_FAST=-O2" \
   $probe $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \

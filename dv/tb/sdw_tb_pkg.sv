@@ -208,6 +208,7 @@ package sdw_tb_pkg;
     int          failures;
     int          max_latency;
     longint      records;
+    longint      mismatches;
 
     // Slides: model moves against pulses of the design's slide counter
     bit          check_slides;
@@ -244,6 +245,7 @@ package sdw_tb_pkg;
       failures      = 0;
       max_latency   = 0;
       records       = 0;
+      mismatches    = 0;
       max_slide_record_latency = 0;
       late_count    = 0;
       late_behind   = 0;
@@ -459,7 +461,10 @@ package sdw_tb_pkg;
 
       same = beats.size() == entry.beats && beats[0] == entry.beat0;
       if (same && entry.beats == 2) same = beats[1] == entry.beat1;
-      if (!same) report_case("record mismatch", entry, beats);
+      if (!same) begin
+        mismatches++;
+        report_case("record mismatch", entry, beats);
+      end
 
       // An event that slides an anchor has no latency bound
       latency = int'(first_valid_cycle - entry.accept_cycle);

@@ -325,8 +325,8 @@ module tb_top;
   // Signals change 0.1 ns after an edge and pready is sampled on the edge.
   // Blocking writes are used because nonblocking writes from these tasks were
   // lost between back-to-back calls under Verilator timing.
-  task automatic apb_read(input logic [ApbAddrW-1:0] address, output logic [ApbDataW-1:0] data,
-                          output bit error);
+  task automatic apb_read_access(input logic [ApbAddrW-1:0] address,
+                                 output logic [ApbDataW-1:0] data, output bit error);
     #0.1;
     psel    = 1'b1;
     penable = 1'b0;
@@ -345,8 +345,8 @@ module tb_top;
     penable = 1'b0;
   endtask
 
-  task automatic apb_write(input logic [ApbAddrW-1:0] address, input logic [ApbDataW-1:0] data,
-                           input logic [3:0] strobe = 4'hF);
+  task automatic apb_write_access(input logic [ApbAddrW-1:0] address,
+                                  input logic [ApbDataW-1:0] data, input logic [3:0] strobe);
     #0.1;
     psel    = 1'b1;
     penable = 1'b0;
@@ -364,6 +364,47 @@ module tb_top;
     psel    = 1'b0;
     penable = 1'b0;
     pwrite  = 1'b0;
+  endtask
+
+  // Every task call is inlined, and under --timing every copy lands in the
+  // one C++ coroutine of the test process. APB accesses therefore run in a
+  // process of their own and a call only hands over its request, which keeps
+  // that coroutine, and the build time, small.
+  bit                  apb_pending = 1'b0;
+  bit                  apb_is_write;
+  logic [ApbAddrW-1:0] apb_address;
+  logic [ApbDataW-1:0] apb_wdata;
+  logic [3:0]          apb_strobe;
+  logic [ApbDataW-1:0] apb_rdata;
+  bit                  apb_error;
+
+  initial begin
+    forever begin
+      wait (apb_pending);
+      if (apb_is_write) apb_write_access(apb_address, apb_wdata, apb_strobe);
+      else apb_read_access(apb_address, apb_rdata, apb_error);
+      apb_pending = 1'b0;
+    end
+  end
+
+  task automatic apb_read(input logic [ApbAddrW-1:0] address, output logic [ApbDataW-1:0] data,
+                          output bit error);
+    apb_is_write = 1'b0;
+    apb_address  = address;
+    apb_pending  = 1'b1;
+    wait (!apb_pending);
+    data  = apb_rdata;
+    error = apb_error;
+  endtask
+
+  task automatic apb_write(input logic [ApbAddrW-1:0] address, input logic [ApbDataW-1:0] data,
+                           input logic [3:0] strobe = 4'hF);
+    apb_is_write = 1'b1;
+    apb_address  = address;
+    apb_wdata    = data;
+    apb_strobe   = strobe;
+    apb_pending  = 1'b1;
+    wait (!apb_pending);
   endtask
 
   task automatic expect_register(input string name, input logic [ApbAddrW-1:0] address,
@@ -514,16 +555,36 @@ module tb_top;
   endtask
 
   // Full reset of design, model and queues. Traffic is armed while reset is
-  // held, so the first beat is offered in the first cycle after release.
+  // held, so the first beat is offered in the first cycle after release. The
+  // work runs in its own process for the reason given at the APB master.
+  bit          restart_pending = 1'b0;
+  source_e     restart_source;
+  int          restart_profile;
+  int unsigned restart_seed;
+  longint      restart_budget;
+
+  initial begin
+    forever begin
+      wait (restart_pending);
+      drive_enable = 1'b0;
+      assert_reset();
+      sdw_model_reset();
+      scoreboard.flush();
+      start_traffic(restart_source, restart_profile, restart_seed, restart_budget);
+      release_reset(16);
+      bring_up();
+      restart_pending = 1'b0;
+    end
+  end
+
   task automatic restart(source_e new_source, int profile, int unsigned profile_seed,
                          longint budget);
-    drive_enable = 1'b0;
-    assert_reset();
-    sdw_model_reset();
-    scoreboard.flush();
-    start_traffic(new_source, profile, profile_seed, budget);
-    release_reset(16);
-    bring_up();
+    restart_source  = new_source;
+    restart_profile = profile;
+    restart_seed    = profile_seed;
+    restart_budget  = budget;
+    restart_pending = 1'b1;
+    wait (!restart_pending);
   endtask
 
   function automatic void finish_test();
