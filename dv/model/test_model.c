@@ -1683,6 +1683,43 @@ static void count_moves(unsigned seed, int profile, long events, long moves[3], 
   }
 }
 
+/* A window that empties again and again, each time sliding to the first
+ * overflow level of its side and restoring only what the new window holds */
+static void test_empty_window_walk(void)
+{
+  long long anchor;
+
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+  apply_simple(ADD, 14, ASK, 1, 1000, 1);
+  apply_simple(ADD, 14, ASK, 2, 4740, 2);
+  apply_simple(ADD, 14, ASK, 3, 9640, 3);
+  apply_simple(ADD, 14, ASK, 4, 9641, 4);
+  apply_simple(ADD, 14, ASK, 5, 20640, 5);
+  check_anchor(14, ASK, 640, "empty walk anchor");
+  check_overflow(4, 4, 0, "empty walk four deep levels");
+
+  apply_simple(DELETE, 14, ASK, 1, 0, 6);
+  check_anchor(14, ASK, 4416, "empty walk first overflow level");
+  check_overflow(3, 4, 1, "empty walk restores one");
+
+  apply_simple(DELETE, 14, ASK, 2, 0, 7);
+  check_anchor(14, ASK, 9280, "empty walk second overflow level");
+  check_overflow(1, 4, 2, "empty walk restores two");
+
+  apply_simple(DELETE, 14, ASK, 3, 0, 8);
+  check_overflow(1, 4, 2, "empty walk touch in band");
+  apply_simple(DELETE, 14, ASK, 4, 0, 9);
+  check_anchor(14, ASK, 20288, "empty walk last overflow level");
+  check_overflow(0, 4, 3, "empty walk restores the last");
+
+  apply_simple(DELETE, 14, ASK, 5, 0, 10);
+  check(!sdw_model_anchor(14, ASK, &anchor) && sdw_model_level_count(14, ASK) == 0, "empty walk releases anchor",
+        "the emptied side should have no anchor");
+  check_overflow(0, 4, 3, "empty walk release is no slide");
+  check(sdw_model_err_status() == 0 && sdw_model_audit() == 0, "empty walk clean", "errors or audit faults");
+}
+
 static void test_slide_profiles(void)
 {
   sweep_t run;
@@ -1764,6 +1801,7 @@ int main(void)
   test_consumer_model();
   test_sliding_flows();
   test_slide_profiles();
+  test_empty_window_walk();
   sdw_model_set_sliding(0);
   printf("model: %d passed, %d failed\n", passed, failed);
   return failed != 0;
