@@ -912,6 +912,7 @@ module tb_top;
   endtask
 
   `include "tests_slide.svh"
+  `include "tests_window.svh"
 
   initial begin
     longint events;
@@ -1027,6 +1028,10 @@ module tb_top;
       "ovf_fill":       test_ovf_fill(events > 0 ? events : 24_000);
       "slide_corners":  test_slide_corners();
       "slide_drain":    test_slide_drain();
+      "empty_ladder":   test_empty_ladder();
+      "window_empty":   test_window_empty();
+      "modify_window":  test_modify_window();
+      "deep_refill":    test_deep_refill();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
