@@ -170,7 +170,7 @@ modify_window    28    Orders moved from the ladder to beyond     Latency limit,
                        books interleaved
 deep_refill      29    Sides of 60 levels, the deeper half or     Latency limit, slide checks,
                        two thirds past the window, drained by     refill time, section 3.9
-                       deletes and executes, 12 cases
+                       deletes and executes, 6 cases
 ===============  ====  =========================================  ==============================
 
 Every test also measures the refill time of section 3.8.
@@ -465,8 +465,8 @@ deep_refill     30 window levels 3 keys apart and 30 levels from 4,100 on, or
                 20 window levels and 40 levels 500 keys apart from 4,200 on.
                 Every level is removed best first by a delete or a full
                 execute, with a partial execute before every third in one
-                variant. Books 0 to 7 are drained one at a time, books 8 to 11
-                together
+                variant. Books 0 to 3 are drained one at a time, books 4 and 5
+                together, and the six cases hold 200 overflow levels
 ==============  ===============================================================
 
 Running

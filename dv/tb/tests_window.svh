@@ -387,7 +387,8 @@ endtask
 // Refills that continue into the overflow store
 // -----------------------------------------------------------------------------
 // A side whose shallower levels lie in the window and whose deeper ones lie
-// past it, drained best first by deletes and executes at the full rate.
+// past it, drained best first by deletes and executes at the full rate. Six
+// cases hold 200 overflow levels, so the shared store never fills.
 //   0  30 window levels, 30 levels right past the window end
 //   1  20 window levels, 40 overflow levels 500 keys apart
 //   2  30 window levels, 30 overflow levels, partial executes first
@@ -411,23 +412,23 @@ endfunction
 task automatic test_deep_refill();
   string test = "deep_refill";
   slide_test_begin();
-  for (int book = 0; book < 12; book++) deep_build(book, book % 2, book % 3);
+  for (int book = 0; book < 6; book++) deep_build(book, book % 2, book % 3);
   interleave_books();
   restart(SourceDirected, 0, 0, 0);
   window_phase(test, "books built");
-  for (int book = 0; book < 12; book++)
+  for (int book = 0; book < 6; book++)
     if (sdw_model_ovf_levels(book, book % 2) < 30)
       fail($sformatf("book %0d side %0d holds %0d overflow levels after the build", book, book % 2,
                      sdw_model_ovf_levels(book, book % 2)));
 
   // One book at a time, then two books interleaved
-  for (int book = 0; book < 8; book++) deep_drain(book, book % 2, book % 3);
-  window_phase(test, "books 0 to 7 drained one at a time");
-  for (int book = 8; book < 12; book++) deep_drain(book, book % 2, book % 3);
+  for (int book = 0; book < 4; book++) deep_drain(book, book % 2, book % 3);
+  window_phase(test, "books 0 to 3 drained one at a time");
+  for (int book = 4; book < 6; book++) deep_drain(book, book % 2, book % 3);
   interleave_books();
-  window_phase(test, "books 8 to 11 drained together");
+  window_phase(test, "books 4 and 5 drained together");
 
-  for (int book = 0; book < 12; book++) sc_drain(book);
+  for (int book = 0; book < 6; book++) sc_drain(book);
   interleave_books();
   window_phase(test, "every order deleted");
   slide_test_end();
