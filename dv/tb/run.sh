@@ -35,11 +35,16 @@ declare -A seeds=(
   [ovf_fill]=23
   [slide_corners]=24
   [slide_drain]=25
+  [empty_ladder]=26
+  [window_empty]=27
+  [modify_window]=28
+  [deep_refill]=29
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
 order+=" snapshot sliding_cases ovf_recovery"
 order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
+order+=" empty_ladder window_empty modify_window deep_refill"
 tests=${TESTS:-$order}
 
 cd "$root"
