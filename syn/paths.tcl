@@ -50,7 +50,14 @@ proc report_group {name from to} {
     puts "group $name none"
     return
   }
+  # One path comes back per path group, and the recovery checks of the reset
+  # form a group of their own, so the worst of them is taken.
   set worst [lindex $ends 0]
+  foreach path $ends {
+    if {[get_property $path slack] < [get_property $worst slack]} {
+      set worst $path
+    }
+  }
   set slack [get_property $worst slack]
   set start [get_full_name [get_property $worst startpoint]]
   set end   [get_full_name [get_property $worst endpoint]]
