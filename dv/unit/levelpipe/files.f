@@ -9,6 +9,7 @@ rtl/sdw_sched_refill.sv
 rtl/sdw_sched_held.sv
 rtl/sdw_sched_park.sv
 rtl/sdw_sched_slide.sv
+rtl/sdw_sched_move.sv
 rtl/sdw_sched.sv
 rtl/sdw_ladder_pass.sv
 rtl/sdw_ladder.sv

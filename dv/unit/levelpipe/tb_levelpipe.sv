@@ -494,7 +494,7 @@ module tb_levelpipe;
       if (engine_running && ovf_op_valid && ovf_op.kind inside {OvfInsert, OvfTake}) begin
         engine_levels++;
       end
-      if (engine_running && (u_sched.u_slide.state_q == 0) && !(|u_sched.u_slide.pending_q)) begin
+      if (engine_running && (u_sched.u_move.state_q == 0) && !(|u_sched.u_move.pending_q)) begin
         engine_running = 0;
         engine_slides++;
         if (int'(cycle - engine_start) > engine_max) engine_max = int'(cycle - engine_start);
