@@ -159,10 +159,7 @@ module sdw_sched
   logic                                       release_s5;
   book_side_t                                 release_side_s5;
 
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [NumBookSides-1:0][OvfIdxW:0] ovf_levels_packed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
@@ -1059,6 +1056,8 @@ module sdw_sched
   logic                          slide_slow_s6;
   book_side_t                    slide_side_s6;
   logic                          slide_fast_s6;
+  key_t       [NumBookSides-1:0] slide_plan_key;
+  logic       [NumBookSides-1:0] slide_plan_void;
   logic       [NumBookSides-1:0] move_pending;
   logic       [NumBookSides-1:0] move_busy;
   logic                          move_switch_valid;
@@ -1094,7 +1093,10 @@ module sdw_sched
       .deep_slide_summary        (deep_sched_summary),
       .sched_slide_ovf_empty     (~ovf_nonempty),
       .sched_slide_ovf_occupancy (ovf_sched_occupancy),
+      .sched_slide_ovf_levels    (ovf_levels_packed),
+      .sched_slide_level_total   (total_q),
       .sched_slide_drain_recent  (drain_recent),
+      .sched_slide_book_active   (book_active),
       .slide_sched_park_s5       (park_s5),
       .slide_sched_book_hold     (book_hold),
       .slide_sched_switch_valid  (switch_valid),
@@ -1103,6 +1105,8 @@ module sdw_sched
       .slide_move_slow_s6        (slide_slow_s6),
       .slide_move_side_s6        (slide_side_s6),
       .slide_move_fast_s6        (slide_fast_s6),
+      .slide_move_plan_key       (slide_plan_key),
+      .slide_move_plan_void      (slide_plan_void),
       .move_slide_pending        (move_pending),
       .move_slide_busy           (move_busy),
       .move_slide_side_moving    (side_moving),
@@ -1118,10 +1122,11 @@ module sdw_sched
       .clk                        (clk),
       .rst_n                      (rst_n),
       .sched_move_phase_odd       (phase_odd_q),
-      .ladder_move_result_s4      (result_s4),
       .slide_move_slow_s6         (slide_slow_s6),
       .slide_move_side_s6         (slide_side_s6),
       .slide_move_fast_s6         (slide_fast_s6),
+      .slide_move_plan_key        (slide_plan_key),
+      .slide_move_plan_void       (slide_plan_void),
       .sched_move_anchor_valid    (anchor_valid_q),
       .sched_move_anchor_key      (anchor_key_q),
       .sched_move_book_active     (book_active),

@@ -10,13 +10,12 @@ module sdw_sched_move
     input logic rst_n,
     input logic sched_move_phase_odd,
 
-    // Ladder result, for the tops
-    input ladder_result_t ladder_move_result_s4,
-
-    // Slow decision and fast switch of the trigger, S+6
-    input logic       slide_move_slow_s6,
-    input book_side_t slide_move_side_s6,
-    input logic       slide_move_fast_s6,
+    // Slow decision and fast switch of the trigger, S+6, and decided targets
+    input logic                          slide_move_slow_s6,
+    input book_side_t                    slide_move_side_s6,
+    input logic                          slide_move_fast_s6,
+    input key_t       [NumBookSides-1:0] slide_move_plan_key,
+    input logic       [NumBookSides-1:0] slide_move_plan_void,
 
     // Side state
     input logic [NumBookSides-1:0] sched_move_anchor_valid,
@@ -84,42 +83,12 @@ module sdw_sched_move
     output book_t move_sched_lost_book
 );
 
-  localparam key_t GuardLowKey = key_t'(GuardLow);
-  localparam key_t GuardHighKey = key_t'(GuardHigh);
   localparam key_t WindowLast = key_t'(WindowKeys - 1);
   localparam key_t WindowSpan = key_t'(WindowKeys);
-  // A better slide leaves every word when floor64(D) - 320 <= -4096
-  localparam key_t EveryBetter = key_t'(AnchorOffset + AnchorStep) - key_t'(WindowKeys);
-  // A worse slide reuses every word when floor64(D) - 320 >= 4096
-  localparam key_t EveryWorse = key_t'(WindowKeys + AnchorOffset);
 
   function automatic logic key_lt(input key_t a, input key_t b);
     return $signed(a) < $signed(b);
   endfunction
-
-  // ---------------------------------------------------------------------------
-  // Tops of every side
-  // ---------------------------------------------------------------------------
-  // The tops, kind and book of the result are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  ladder_result_t result;
-  /* verilator lint_on UNUSEDSIGNAL */
-  side_top_t [NumBookSides-1:0] top_q;
-
-  assign result = ladder_move_result_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NumBookSides; s++) top_q[s].valid <= 1'b0;
-    end else if (result.valid) begin
-      top_q[book_side(result.book, SideBid)] <= result.bid_top;
-      top_q[book_side(result.book, SideAsk)] <= result.ask_top;
-      if (result.kind == LadClear) begin
-        top_q[book_side(result.book, SideBid)].valid <= 1'b0;
-        top_q[book_side(result.book, SideAsk)].valid <= 1'b0;
-      end
-    end
-  end
 
   // Sides waiting for the engine
   logic [NumBookSides-1:0] pending_q;
@@ -188,25 +157,24 @@ module sdw_sched_move
     end
   end
 
-  // Plan from the side as it stands once nothing of the book is in flight
-  side_top_t plan_top;
-  key_t      plan_anchor;
-  key_t      plan_distance;
-  logic      plan_move;
-  logic      plan_better;
-  logic      plan_every;
-  key_t      plan_target;
+  // Plan the target the trigger decided, once nothing of the book is in
+  // flight. A side that lost its anchor meanwhile is left alone.
+  key_t plan_anchor;
+  key_t plan_distance;
+  logic plan_move;
+  logic plan_better;
+  logic plan_every;
+  key_t plan_target;
 
   always_comb begin
-    plan_top = top_q[eng_side_q];
     plan_anchor = sched_move_anchor_key[eng_side_q];
-    plan_distance = plan_top.level.key - plan_anchor;
-    plan_better = key_lt(plan_distance, GuardLowKey);
-    plan_move = sched_move_anchor_valid[eng_side_q] && plan_top.valid &&
-        (plan_better || key_lt(GuardHighKey, plan_distance));
-    plan_every = plan_better ? key_lt(plan_distance, EveryBetter) :
-        !key_lt(plan_distance, EveryWorse);
-    plan_target = anchor_for(plan_top.level.key);
+    plan_target = slide_move_plan_key[eng_side_q];
+    plan_distance = plan_target - plan_anchor;
+    plan_better = key_lt(plan_target, plan_anchor);
+    plan_move = sched_move_anchor_valid[eng_side_q] && !slide_move_plan_void[eng_side_q] &&
+        (plan_target != plan_anchor);
+    plan_every = plan_better ? !key_lt(-WindowSpan, plan_distance) :
+        !key_lt(plan_distance, WindowSpan);
   end
 
   logic find_issue;

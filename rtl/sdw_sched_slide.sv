@@ -19,12 +19,15 @@ module sdw_sched_slide
     input store_loc_e     sched_slide_loc1_s4,
 
     // Side state
-    input logic       [NumBookSides-1:0] sched_slide_anchor_valid,
-    input key_t       [NumBookSides-1:0] sched_slide_anchor_key,
-    input leaf_bits_t [NumBookSides-1:0] deep_slide_summary,
-    input logic       [NumBookSides-1:0] sched_slide_ovf_empty,
-    input logic       [       OvfIdxW:0] sched_slide_ovf_occupancy,
-    input logic       [NumBookSides-1:0] sched_slide_drain_recent,
+    input logic         [NumBookSides-1:0]            sched_slide_anchor_valid,
+    input key_t         [NumBookSides-1:0]            sched_slide_anchor_key,
+    input leaf_bits_t   [NumBookSides-1:0]            deep_slide_summary,
+    input logic         [NumBookSides-1:0]            sched_slide_ovf_empty,
+    input logic         [       OvfIdxW:0]            sched_slide_ovf_occupancy,
+    input logic         [NumBookSides-1:0][OvfIdxW:0] sched_slide_ovf_levels,
+    input level_total_t [NumBookSides-1:0]            sched_slide_level_total,
+    input logic         [NumBookSides-1:0]            sched_slide_drain_recent,
+    input logic         [    NumBooks-1:0]            sched_slide_book_active,
 
     // Records
     output logic                slide_sched_park_s5,
@@ -39,6 +42,8 @@ module sdw_sched_slide
     output logic                          slide_move_slow_s6,
     output book_side_t                    slide_move_side_s6,
     output logic                          slide_move_fast_s6,
+    output key_t       [NumBookSides-1:0] slide_move_plan_key,
+    output logic       [NumBookSides-1:0] slide_move_plan_void,
     input  logic       [NumBookSides-1:0] move_slide_pending,
     input  logic       [NumBookSides-1:0] move_slide_busy,
     input  logic       [NumBookSides-1:0] move_slide_side_moving,
@@ -134,25 +139,52 @@ module sdw_sched_slide
   end
 
   // ---------------------------------------------------------------------------
+  // Decided slides
+  // ---------------------------------------------------------------------------
+  // A side with a slide waiting for the engine is checked against the anchor
+  // that slide will set, so that every event sees the anchor left by the
+  // events before it. A plan is void once the side has lost its anchor.
+  key_t       [NumBookSides-1:0] plan_key_q;
+  logic       [NumBookSides-1:0] plan_void_q;
+  logic                          again_valid_q;
+  book_side_t                    again_side_q;
+  key_t                          again_key_q;
+  logic                          again_void_q;
+  logic                          trigger_s6;
+  book_side_t                    side_s6;
+  key_t                          target_s6;
+
+  // ---------------------------------------------------------------------------
   // Guard band check, S+5
   // ---------------------------------------------------------------------------
-  // An anchor that switches in this cycle is taken from the switch, because
-  // the register shows it only from the next cycle.
-  logic       anchored_s5;
-  key_t       anchor_s5;
-  key_t       distance_s5;
-  logic       trigger_s5;
-  logic       better_s5;
-  logic       every_s5;
-  key_t       target_s5;
-  leaf_bits_t mask_s5;
+  // An anchor that switches in this cycle is taken from the switch, and a
+  // slide decided in this cycle from its target, because the register shows
+  // them only later.
+  logic                          anchored_s5;
+  key_t                          anchor_s5;
+  key_t                          distance_s5;
+  logic                          trigger_s5;
+  logic                          better_s5;
+  logic                          every_s5;
+  key_t                          target_s5;
+  leaf_bits_t                    mask_s5;
 
   always_comb begin
     anchored_s5 = sched_slide_anchor_valid[cand_side_s5];
     anchor_s5   = sched_slide_anchor_key[cand_side_s5];
+    if (move_slide_pending[cand_side_s5] && !plan_void_q[cand_side_s5]) begin
+      anchor_s5 = plan_key_q[cand_side_s5];
+    end
     if (slide_sched_switch_valid && (slide_sched_switch_side == cand_side_s5)) begin
       anchored_s5 = 1'b1;
       anchor_s5   = slide_sched_switch_key;
+    end
+    if (again_valid_q && !again_void_q && (again_side_q == cand_side_s5)) begin
+      anchor_s5 = again_key_q;
+    end
+    if (trigger_s6 && (side_s6 == cand_side_s5)) begin
+      anchored_s5 = 1'b1;
+      anchor_s5   = target_s6;
     end
     distance_s5 = cand_top_s5.level.key - anchor_s5;
     trigger_s5 = cand_valid_s5 && anchored_s5 && cand_top_s5.valid &&
@@ -165,31 +197,43 @@ module sdw_sched_slide
         word_range(anchor_s5[SlotW-1:LeafBitW], target_s5[SlotW-1:LeafBitW], every_s5);
   end
 
-  // The record of a better slide waits for the slide only when the store is
-  // close to full, so that a level lost by a spill is reported with the event
-  // that caused it. Every other record leaves on time.
+  // The record of a better slide waits for the slide when the side's window
+  // levels could fill the store, so that a level lost by the spill is
+  // reported with the event that caused it. The margin covers the trigger's
+  // own level and entries taken by other books meanwhile. Every other record
+  // leaves on time.
   localparam int unsigned ParkMargin = 64;
 
-  logic ovf_tight_q;
+  typedef logic [TotalW:0] spill_sum_t;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_tight_q <= 1'b0;
-    end else begin
-      ovf_tight_q <= sched_slide_ovf_occupancy >= (OvfIdxW + 1)'(OvfEntries - ParkMargin);
+  logic       [NumBookSides-1:0] spill_tight_q;
+  spill_sum_t [NumBookSides-1:0] spill_bound;
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      spill_bound[s] = spill_sum_t'(sched_slide_ovf_occupancy) +
+          spill_sum_t'(sched_slide_level_total[s]) - spill_sum_t'(sched_slide_ovf_levels[s]);
     end
   end
 
-  assign slide_sched_park_s5 = trigger_s5 && cand_event_s5 && better_s5 && ovf_tight_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_tight_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        spill_tight_q[s] <= spill_bound[s] > spill_sum_t'(OvfEntries - ParkMargin);
+      end
+    end
+  end
+
+  assign slide_sched_park_s5 = trigger_s5 && cand_event_s5 && better_s5 &&
+                               spill_tight_q[cand_side_s5];
 
   // ---------------------------------------------------------------------------
   // Fast path test, S+6
   // ---------------------------------------------------------------------------
-  logic       trigger_s6;
   logic       event_trigger_s6;
-  book_side_t side_s6;
   logic       better_s6;
-  key_t       target_s6;
   leaf_bits_t mask_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -224,6 +268,7 @@ module sdw_sched_slide
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic fits_s6;
+  logic quiet_s6;
   logic empty_s6;
   logic fast_s6;
   logic slow_s6;
@@ -237,25 +282,85 @@ module sdw_sched_slide
   ) && change_fits(
       event_s4.valid, event_s4.side, event_s4.change1, event_s4.loc1, side_s6, target_s6
   );
+  // An append carries no change of its own, but events of its book placed
+  // against the old anchor may be at any stage, so it takes the fast path
+  // only while no event of its book has started in the last 8 cycles.
+  assign quiet_s6 = event_trigger_s6 ? fits_s6 : !sched_slide_book_active[side_s6[BookSideW-1:1]];
   assign empty_s6 = better_s6 ? !(|(deep_slide_summary[side_s6] & mask_s6)) :
                                 sched_slide_ovf_empty[side_s6];
-  assign fast_s6  = trigger_s6 && event_trigger_s6 && fits_s6 && empty_s6 &&
+  assign fast_s6  = trigger_s6 && quiet_s6 && empty_s6 &&
                     !move_slide_pending[side_s6] && !move_slide_side_moving[side_s6] &&
+                    !(again_valid_q && (again_side_q == side_s6)) &&
                     !sched_slide_drain_recent[side_s6] &&
                     !(slide_sched_switch_valid && (slide_sched_switch_side == side_s6));
-  // An append that found the side out of band while an event of the side was
-  // deciding the same slide is dropped, because appends leave the top alone
-  // unless the ladder was empty, and then no event could have triggered.
-  assign slow_s6  = trigger_s6 && !fast_s6 &&
-                    !(!event_trigger_s6 && slide_sched_switch_valid &&
-                      (slide_sched_switch_side == side_s6));
+  assign slow_s6 = trigger_s6 && !fast_s6;
+
+  // ---------------------------------------------------------------------------
+  // Engine requests
+  // ---------------------------------------------------------------------------
+  // A slide decided while the side's last one still waits for the engine
+  // replaces its target and is counted at once. One decided after the engine
+  // has taken the side's plan waits here and is requested again once the
+  // engine lets the side go.
+  logic       merge_s6;
+  logic       again_s6;
+  logic       again_issue;
+  logic       request;
+  book_side_t request_side;
+  key_t       request_key;
+
+  assign merge_s6    = slow_s6 && ((move_slide_pending[side_s6] && !move_slide_side_moving[side_s6]) ||
+                                   (again_valid_q && (again_side_q == side_s6)));
+  assign again_s6    = slow_s6 && (move_slide_side_moving[side_s6] ||
+                                   (again_valid_q && (again_side_q == side_s6)));
+  assign again_issue = again_valid_q && !move_slide_pending[again_side_q] && !slow_s6;
+
+  always_comb begin
+    request      = (slow_s6 && !again_s6) || again_issue;
+    request_side = again_issue ? again_side_q : side_s6;
+    request_key  = again_issue ? again_key_q : target_s6;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_valid_q <= 1'b0;
+      again_side_q  <= '0;
+      again_void_q  <= 1'b0;
+      plan_void_q   <= '0;
+    end else begin
+      if (again_s6) begin
+        again_valid_q <= 1'b1;
+        again_side_q  <= side_s6;
+        again_void_q  <= 1'b0;
+      end else if (again_issue) begin
+        again_valid_q <= 1'b0;
+      end else if (!sched_slide_anchor_valid[again_side_q]) begin
+        again_void_q <= 1'b1;
+      end
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (request && (request_side == book_side_t'(s))) begin
+          plan_void_q[s] <= again_issue && again_void_q;
+        end else if (!sched_slide_anchor_valid[s]) begin
+          plan_void_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (again_s6) again_key_q <= target_s6;
+    if (request) plan_key_q[request_side] <= request_key;
+  end
+
+  assign slide_move_plan_key  = plan_key_q;
+  assign slide_move_plan_void = plan_void_q;
 
   // ---------------------------------------------------------------------------
   // Anchor switch
   // ---------------------------------------------------------------------------
-  assign slide_move_slow_s6 = slow_s6;
-  assign slide_move_side_s6 = side_s6;
-  assign slide_move_fast_s6 = fast_s6;
+  assign slide_move_slow_s6   = request;
+  assign slide_move_side_s6   = request_side;
+  assign slide_move_fast_s6   = fast_s6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,8 +379,77 @@ module sdw_sched_slide
     end
   end
 
-  assign slide_regs_slide      = slide_sched_switch_valid;
-  assign slide_regs_slide_side = slide_sched_switch_side;
+  // ---------------------------------------------------------------------------
+  // Slide count
+  // ---------------------------------------------------------------------------
+  // Every decided slide is counted once: at its switch, after an engine run
+  // that found the anchor gone or unchanged, or, when merged into a later
+  // slide, in a later cycle that no switch uses.
+  localparam int unsigned OwedW = 2;
+
+  typedef logic [OwedW-1:0] owed_t;
+
+  logic       [NumBookSides-1:0] pending_last_q;
+  logic       [NumBookSides-1:0] unmoved;
+  owed_t      [NumBookSides-1:0] owed_q;
+  logic                          owed_found;
+  book_side_t                    owed_side;
+  logic                          owed_pay;
+  logic                          switch_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_last_q <= '0;
+    end else begin
+      pending_last_q <= move_slide_pending;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      unmoved[s] = pending_last_q[s] && !move_slide_pending[s] &&
+          !(slide_sched_switch_valid && (slide_sched_switch_side == book_side_t'(s)));
+    end
+    owed_found = 1'b0;
+    owed_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (owed_q[s] != '0) begin
+        owed_found = 1'b1;
+        owed_side  = book_side_t'(s);
+      end
+    end
+  end
+
+  assign switch_next = fast_s6 || move_slide_switch_valid;
+  assign owed_pay    = owed_found && !switch_next;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        owed_q[s] <= owed_q[s] +
+            owed_t'(merge_s6 && (side_s6 == book_side_t'(s))) + owed_t'(unmoved[s]) -
+            owed_t'(owed_pay && (owed_side == book_side_t'(s)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slide_regs_slide      <= 1'b0;
+      slide_regs_slide_side <= '0;
+    end else begin
+      slide_regs_slide <= switch_next || owed_pay;
+      if (fast_s6) begin
+        slide_regs_slide_side <= side_s6;
+      end else if (move_slide_switch_valid) begin
+        slide_regs_slide_side <= move_slide_switch_side;
+      end else begin
+        slide_regs_slide_side <= owed_side;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Busy sides and held records
@@ -283,6 +457,7 @@ module sdw_sched_slide
   always_comb begin
     slide_sched_side_busy = move_slide_busy;
     if (trigger_s6) slide_sched_side_busy[side_s6] = 1'b1;
+    if (again_valid_q) slide_sched_side_busy[again_side_q] = 1'b1;
     for (int b = 0; b < NumBooks; b++) begin
       slide_sched_book_hold[b] = slide_sched_side_busy[book_side(book_t'(b), SideBid)] ||
           slide_sched_side_busy[book_side(book_t'(b), SideAsk)];
