@@ -145,54 +145,85 @@ Anchor Sliding
 ==============
 
 Every committed event and append pass gives its side's new top to the slide
-unit in S+4. In S+5 the unit compares the top *T* with the guard band of the
-side's anchor *A* and forms *A'* = floor64(*T*) - 320 and the mask of leaf
-words that change hands. In S+6 it takes the fast path or hands the side to
-the move engine. The fast path switches the anchor at the end of S+7, and the
-event's record leaves on time.
+unit (``sdw_sched_slide``) in S+4. In S+5 the unit compares the top *T* with
+the guard band of the side's reference anchor and forms the target
+*A'* = floor64(*T*) - 320 and the mask of leaf words that change hands. The
+reference anchor is the anchor the side will hold once every slide decided
+before this pass has been made, so each event is checked against the anchor
+left by the events before it. It is taken from the sources listed in the
+table below, the last that applies winning.
 
-The fast path needs nothing to move. The checks are listed in the table
-below.
+=======================================  ======================================
+Condition                                Reference anchor
+=======================================  ======================================
+Default                                  Anchor register
+Slide waiting for the engine, plan live  Decided target of that slide
+Anchor switch in this cycle              Switch key
+Slide held back behind the engine        Its decided target
+Slide of the side decided in this cycle  Its target
+=======================================  ======================================
+
+In S+6 the unit takes the fast path or hands the target to the move engine
+(``sdw_sched_move``). The fast path switches the anchor at the end of S+7,
+and the event's record leaves on time. The fast path needs nothing to move.
+Its checks are listed in the table below.
 
 ==================  =========================================================
 Check               Rule
 ==================  =========================================================
 Better slide        Every leaving word has summary bit 0
 Worse slide         The side has no overflow level
-Changes in flight   Every change with dcount +1 of the trigger and of the
-                    side's event in S+4 belongs to the same store under *A*
-                    and *A'*, or is held
+Changes in flight   Event pass: every change with dcount +1 of the trigger
+                    and of the side's event in S+4 belongs to the same store
+                    under *A* and *A'*, or is held. Append pass: no event of
+                    the book has started in the last 8 cycles
 Held writes         No held write of the side was drained in the last two
                     cycles
-Engine              The side has no slide waiting for the engine or in it
+Engine              The side has no slide waiting for the engine, in it or
+                    held back behind it, and no switch in this cycle
 ==================  =========================================================
+
+A slow slide stores its target as the side's plan. A further slide of the
+same side decided before the engine has taken the plan replaces the target,
+so the engine makes both anchor moves at once. A slide decided after the
+engine has taken the plan waits in a one-entry slot and is handed to the
+engine once it lets the side go. A plan becomes void when its side loses
+its anchor, and the engine then leaves the side alone.
 
 The move engine takes every other slide, one side at a time. A book with a
 slide waiting for the engine or running in it is blocked through
 ``sched_ingress_block``, so ingress starts none of its events while other
 books flow. The engine waits until no event of the book is between its start
 and its record, kills the side's refill contexts and stops that side's
-searches and every held write, and plans the slide again from the side's
-current top. It uses the store, find-next and the overflow store only in
-cycles that events of other books leave, and its searches go ahead of
+searches and every held write, and plans the move from the anchor register
+to the side's plan. It uses the store, find-next and the overflow store only
+in cycles that events of other books leave, and its searches go ahead of
 refill searches. A better slide lists the leaving levels by find-next
-against the old anchor, reads each one and inserts it into the overflow store,
-shallowest first, then clears the summary bits of the leaving words. When an
-insert finds the store full, the shallowest level spilled by this slide is
-taken back out and lost and the insert is retried, so the deepest levels are
-kept. A worse slide clears the summary bits of the reused words first, then
-takes the side's overflow levels in (*A* + 4,095, *A'* + 4,095] one at a time
-and writes each into the level store through slot B. The anchor then switches.
-A lost level makes the book stale, and the next record of the book carries
-ERR_OVF_FULL.
+against the old anchor, reads each one and inserts it into the overflow
+store, shallowest first, then clears the summary bits of the leaving words.
+When an insert finds the store full, the shallowest level spilled by this
+slide is taken back out and lost and the insert is retried, so the deepest
+levels are kept. A worse slide clears the summary bits of the reused words
+first, then takes the side's overflow levels in (*A* + 4,095, *A'* + 4,095]
+one at a time and writes each into the level store through slot B. The
+anchor then switches. A lost level makes the book stale, and the next record
+of the book carries ERR_OVF_FULL.
 
-The record of an event that starts a better slide while the overflow store
-has fewer than 64 free entries is parked, so that a level lost by the spill
-is reported in that record. The park buffer holds 8 records. A record of a
-book that already has one parked joins the buffer behind it, and the buffer
-sends its head once the book has no slide pending, in a cycle that no direct
-record uses. When a lost level finds no parked record, the next record of
-the book carries the error.
+CNT_SLIDE counts every decided slide once. A fast slide and an engine run
+that moves the anchor count with the switch. An engine run that finds the
+plan void or equal to the anchor counts when it lets the side go, and a slide
+replaced by a later one counts in the next cycle that no switch uses.
+
+The record of an event that starts a better slide is parked when the
+overflow occupancy plus the side's levels outside the overflow store exceeds
+192 (the store's 256 entries less a margin of 64), one cycle before the
+trigger. A spill can then fill the store, and a level it loses is reported in
+that record. The margin covers levels created by events of other books while
+the slide waits. The park buffer holds 8 records. A record of a book that
+already has one parked joins the buffer behind it, and the buffer sends its
+head once the book has no slide pending, in a cycle that no direct record
+uses. When a lost level finds no parked record, the next record of the book
+carries the error.
 
 A book is also blocked while one of its sides has fewer than 4 ladder levels,
 an unfinished refill and more levels than its ladder and overflow store hold
