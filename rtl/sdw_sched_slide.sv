@@ -454,8 +454,11 @@ module sdw_sched_slide
   // ---------------------------------------------------------------------------
   // Busy sides and held records
   // ---------------------------------------------------------------------------
+  // A side stays busy for one cycle after the engine lets it go, because a
+  // lost level reaches the park buffer only then and must patch the parked
+  // record of its trigger.
   always_comb begin
-    slide_sched_side_busy = move_slide_busy;
+    slide_sched_side_busy = move_slide_busy | pending_last_q;
     if (trigger_s6) slide_sched_side_busy[side_s6] = 1'b1;
     if (again_valid_q) slide_sched_side_busy[again_side_q] = 1'b1;
     for (int b = 0; b < NumBooks; b++) begin
