@@ -167,24 +167,34 @@ Held writes         No held write of the side was drained in the last two
 Engine              The side has no slide waiting for the engine or in it
 ==================  =========================================================
 
-The move engine takes every other slide, one side at a time. A book with a
-slide waiting for the engine or running in it is blocked through
-``sched_ingress_block``, so ingress starts none of its events while other
-books flow. The engine waits until no event of the book is between its start
-and its record, kills the side's refill contexts and stops that side's
-searches and every held write, and plans the slide again from the side's
-current top. It uses the store, find-next and the overflow store only in
-cycles that events of other books leave, and its searches go ahead of
-refill searches. A better slide lists the leaving levels by find-next
-against the old anchor, reads each one and inserts it into the overflow store,
-shallowest first, then clears the summary bits of the leaving words. When an
-insert finds the store full, the shallowest level spilled by this slide is
-taken back out and lost and the insert is retried, so the deepest levels are
-kept. A worse slide clears the summary bits of the reused words first, then
-takes the side's overflow levels in (*A* + 4,095, *A'* + 4,095] one at a time
-and writes each into the level store through slot B. The anchor then switches.
-A lost level makes the book stale, and the next record of the book carries
-ERR_OVF_FULL.
+The move engine takes every other slide. It has four slide contexts, so up to
+four sides move levels at once, one context per side. A pending side goes to
+the lowest idle context, one side per cycle, and a side whose slow decision
+finds a context idle is handed over in the cycle of the decision. A book with
+a slide pending or running is blocked through ``sched_ingress_block``, so
+ingress starts none of its events while other books flow. A context waits
+until no event of the book has a store or overflow write left (events started
+in S to S+6) and no held write of the side was drained in the last two
+cycles. It then kills the side's refill contexts, stops that side's searches
+and every held write, and plans the slide from the side's current top. The
+contexts use the store, find-next and the overflow store only in cycles that
+events leave. Each shared port goes to the lowest context that asks, and
+engine searches go ahead of refill searches.
+
+A better slide lists the leaving levels by find-next against the old anchor,
+up to four per search. The reads of a batch go out one per granted cycle, and
+each level read is inserted into the overflow store in a later cycle while
+the next reads proceed, shallowest first. The next search starts once the
+batch is inserted, and the summary bits of the leaving words are cleared after
+the last batch. While the overflow store has fewer than 32 free entries, the
+inserts go one at a time. When such an insert finds the store full, the
+shallowest level spilled by this slide is taken back out and lost and the
+insert is retried, so the deepest levels are kept. A worse slide clears the
+summary bits of the reused words first, then takes the side's overflow levels
+in (*A* + 4,095, *A'* + 4,095] with up to four takes open and writes each
+level into the level store through slot B. The anchor switches once every
+insert and take has returned and every write has left. A lost level makes the
+book stale, and the next record of the book carries ERR_OVF_FULL.
 
 The record of an event that starts a better slide while the overflow store
 has fewer than 64 free entries is parked, so that a level lost by the spill

@@ -21,6 +21,7 @@ rtl/sdw_sched_refill.sv
 rtl/sdw_sched_held.sv
 rtl/sdw_sched_park.sv
 rtl/sdw_sched_slide.sv
+rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
 rtl/sdw_sched.sv
 rtl/sdw_snap.sv

@@ -202,7 +202,11 @@ module sdw_sched
   logic                          slide_found_valid;
 
   // The tag's top bit marks a search of the slide engine or the snapshot
-  // walk, told apart by the lowest bit
+  // walk, told apart by the lowest bit. The bits between carry the slide
+  // context.
+  localparam int unsigned NumMovers = 4;
+  localparam int unsigned MoverW = 2;
+
   assign refill_found_valid = deep_sched_find_valid_f3 && !deep_sched_find_tag_f3[FindTagW-1];
   assign slide_found_valid  = deep_sched_find_valid_f3 && deep_sched_find_tag_f3[FindTagW-1] &&
                               !deep_sched_find_tag_f3[0];
@@ -1045,10 +1049,11 @@ module sdw_sched
   // Slides
   // ---------------------------------------------------------------------------
   logic       [             6:0] start_history_q;
-  logic       [    NumBooks-1:0] book_active;
+  logic       [    NumBooks-1:0] book_storing;
   logic       [    NumBooks-1:0] slide_block;
   logic       [    NumBooks-1:0] ladder_low;
   logic                          slide_find_valid;
+  logic       [      MoverW-1:0] slide_find_mover;
   book_side_t                    slide_find_side;
   key_t                          slide_find_key;
   key_t                          slide_find_anchor;
@@ -1114,7 +1119,10 @@ module sdw_sched
       .slide_regs_slide_side     (sched_regs_slide_side)
   );
 
-  sdw_sched_move u_move (
+  sdw_sched_move #(
+      .NumMovers(NumMovers),
+      .MoverW   (MoverW)
+  ) u_move (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .sched_move_phase_odd       (phase_odd_q),
@@ -1124,7 +1132,9 @@ module sdw_sched
       .slide_move_fast_s6         (slide_fast_s6),
       .sched_move_anchor_valid    (anchor_valid_q),
       .sched_move_anchor_key      (anchor_key_q),
-      .sched_move_book_active     (book_active),
+      .sched_move_book_storing    (book_storing),
+      .sched_move_drain_recent    (drain_recent),
+      .sched_move_ovf_occupancy   (ovf_sched_occupancy),
       .move_slide_pending         (move_pending),
       .move_slide_busy            (move_busy),
       .move_slide_switch_valid    (move_switch_valid),
@@ -1136,11 +1146,13 @@ module sdw_sched
       .move_sched_kill_valid      (refill_kill_valid),
       .move_sched_kill_side       (refill_kill_side),
       .move_sched_find_valid      (slide_find_valid),
+      .move_sched_find_mover      (slide_find_mover),
       .move_sched_find_side       (slide_find_side),
       .move_sched_find_key        (slide_find_key),
       .move_sched_find_anchor     (slide_find_anchor),
       .move_sched_find_first      (slide_find_first),
       .sched_move_find_valid      (slide_found_valid),
+      .sched_move_find_mover      (deep_sched_find_tag_f3[MoverW:1]),
       .sched_move_find_num        (deep_sched_find_num_f3),
       .sched_move_find_exhausted  (deep_sched_find_exhausted_f3),
       .sched_move_find_keys       (deep_sched_find_keys_f3),
@@ -1205,7 +1217,10 @@ module sdw_sched
   assign sched_snap_anchor_valid = anchor_valid_q;
   assign sched_snap_anchor_key   = anchor_key_q;
 
-  // Books with an event between its start and its record
+  // Books with an event whose store or overflow write is still to land, from
+  // S to S+6
+  localparam int unsigned StoreHistory = 6;
+
   book_t [6:0] start_book_q;
 
   always_ff @(posedge clk) begin
@@ -1217,9 +1232,9 @@ module sdw_sched
 
   always_comb begin
     for (int b = 0; b < NumBooks; b++) begin
-      book_active[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
-      for (int k = 0; k < 7; k++) begin
-        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_active[b] = 1'b1;
+      book_storing[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
+      for (int k = 0; k < StoreHistory; k++) begin
+        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_storing[b] = 1'b1;
       end
       sched_snap_book_busy[b] = book_parked[b] || sched_snap_side_busy[
           book_side(book_t'(b), SideBid)] || sched_snap_side_busy[book_side(book_t'(b), SideAsk)] ||
@@ -1253,7 +1268,7 @@ module sdw_sched
     sched_deep_find_anchor_f0 = refill_find_anchor;
     sched_deep_find_first_f0  = 1'b0;
     if (slide_find_valid) begin
-      sched_deep_find_tag_f0    = {1'b1, {CtxW{1'b0}}};
+      sched_deep_find_tag_f0    = {1'b1, (CtxW - 1)'(slide_find_mover), 1'b0};
       sched_deep_find_side_f0   = slide_find_side;
       sched_deep_find_key_f0    = slide_find_key;
       sched_deep_find_anchor_f0 = slide_find_anchor;

@@ -5,7 +5,10 @@
 module sdw_sched_move
   import sdw_pkg::*;
   import sdw_sched_pkg::*;
-(
+#(
+    parameter int unsigned NumMovers = 4,
+    parameter int unsigned MoverW    = 2
+) (
     input logic clk,
     input logic rst_n,
     input logic sched_move_phase_odd,
@@ -18,10 +21,12 @@ module sdw_sched_move
     input book_side_t slide_move_side_s6,
     input logic       slide_move_fast_s6,
 
-    // Side state
+    // Side and book state
     input logic [NumBookSides-1:0] sched_move_anchor_valid,
     input key_t [NumBookSides-1:0] sched_move_anchor_key,
-    input logic [    NumBooks-1:0] sched_move_book_active,
+    input logic [    NumBooks-1:0] sched_move_book_storing,
+    input logic [NumBookSides-1:0] sched_move_drain_recent,
+    input logic [       OvfIdxW:0] sched_move_ovf_occupancy,
 
     // Sides pending or moving, and the engine switch
     output logic       [NumBookSides-1:0] move_slide_pending,
@@ -37,16 +42,18 @@ module sdw_sched_move
     output logic                          move_sched_kill_valid,
     output book_side_t                    move_sched_kill_side,
 
-    // Find-next
-    output logic             move_sched_find_valid,
-    output book_side_t       move_sched_find_side,
-    output key_t             move_sched_find_key,
-    output key_t             move_sched_find_anchor,
-    output logic             move_sched_find_first,
-    input  logic             sched_move_find_valid,
-    input  logic       [2:0] sched_move_find_num,
-    input  logic             sched_move_find_exhausted,
-    input  key_t       [3:0] sched_move_find_keys,
+    // Find-next, tagged with the context
+    output logic                    move_sched_find_valid,
+    output logic       [MoverW-1:0] move_sched_find_mover,
+    output book_side_t              move_sched_find_side,
+    output key_t                    move_sched_find_key,
+    output key_t                    move_sched_find_anchor,
+    output logic                    move_sched_find_first,
+    input  logic                    sched_move_find_valid,
+    input  logic       [MoverW-1:0] sched_move_find_mover,
+    input  logic       [       2:0] sched_move_find_num,
+    input  logic                    sched_move_find_exhausted,
+    input  key_t       [       3:0] sched_move_find_keys,
 
     // Level read
     output logic       move_sched_read_valid,
@@ -57,14 +64,12 @@ module sdw_sched_move
     input  qty_t       sched_move_read_qty_r1,
     input  count_t     sched_move_read_count_r1,
 
-    // Overflow store, of whose result only the level and flags are read
+    // Overflow store
     output logic        move_sched_ovf_valid,
     output ovf_op_t     move_sched_ovf_op,
     input  logic        sched_move_ovf_ready,
     input  logic        sched_move_ovf_result_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  ovf_result_t sched_move_ovf_result,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Restore write through store slot B
     output logic       move_sched_write_valid,
@@ -84,18 +89,11 @@ module sdw_sched_move
     output book_t move_sched_lost_book
 );
 
-  localparam key_t GuardLowKey = key_t'(GuardLow);
-  localparam key_t GuardHighKey = key_t'(GuardHigh);
-  localparam key_t WindowLast = key_t'(WindowKeys - 1);
-  localparam key_t WindowSpan = key_t'(WindowKeys);
-  // A better slide leaves every word when floor64(D) - 320 <= -4096
-  localparam key_t EveryBetter = key_t'(AnchorOffset + AnchorStep) - key_t'(WindowKeys);
-  // A worse slide reuses every word when floor64(D) - 320 >= 4096
-  localparam key_t EveryWorse = key_t'(WindowKeys + AnchorOffset);
-
-  function automatic logic key_lt(input key_t a, input key_t b);
-    return $signed(a) < $signed(b);
-  endfunction
+  // Overlapped spill inserts of every context run only while the store keeps
+  // this many entries free, which covers the inserts in flight, the occupancy
+  // lag and the events of other books. Below that each context inserts one
+  // level at a time and evicts when the store is full.
+  localparam int unsigned SpillMargin = 8 * NumMovers;
 
   // ---------------------------------------------------------------------------
   // Tops of every side
@@ -121,278 +119,326 @@ module sdw_sched_move
     end
   end
 
-  // Sides waiting for the engine
-  logic [NumBookSides-1:0] pending_q;
-
   // ---------------------------------------------------------------------------
-  // Engine
+  // Contexts
   // ---------------------------------------------------------------------------
-  typedef enum logic [4:0] {
-    EngIdle,
-    EngWait,
-    EngPick,
-    EngPlan,
-    EngFind,
-    EngFindWait,
-    EngRead,
-    EngReadWait,
-    EngInsert,
-    EngInsertWait,
-    EngEvict,
-    EngEvictWait,
-    EngNext,
-    EngClear,
-    EngTake,
-    EngTakeWait,
-    EngWrite,
-    EngSwitch
-  } engine_state_e;
+  logic       [NumMovers-1:0] ctx_start;
+  logic       [NumMovers-1:0] ctx_busy;
+  logic       [NumMovers-1:0] ctx_moving;
+  book_side_t [NumMovers-1:0] ctx_side;
+  logic       [NumMovers-1:0] ctx_kill_valid;
+  logic       [NumMovers-1:0] ctx_kill_ready;
+  logic       [NumMovers-1:0] ctx_find_valid;
+  key_t       [NumMovers-1:0] ctx_find_key;
+  key_t       [NumMovers-1:0] ctx_find_anchor;
+  logic       [NumMovers-1:0] ctx_find_first;
+  logic       [NumMovers-1:0] ctx_find_ready;
+  logic       [NumMovers-1:0] ctx_found_valid;
+  logic       [NumMovers-1:0] ctx_read_valid;
+  key_t       [NumMovers-1:0] ctx_read_key;
+  logic       [NumMovers-1:0] ctx_read_ready;
+  logic       [NumMovers-1:0] ctx_read_valid_r1;
+  logic       [NumMovers-1:0] ctx_ovf_valid;
+  ovf_op_t    [NumMovers-1:0] ctx_ovf_op;
+  logic       [NumMovers-1:0] ctx_ovf_ready;
+  logic       [NumMovers-1:0] ctx_ovf_result_valid;
+  logic       [NumMovers-1:0] ctx_write_valid;
+  level_t     [NumMovers-1:0] ctx_write_level;
+  logic       [NumMovers-1:0] ctx_write_ready;
+  logic       [NumMovers-1:0] ctx_clear_valid;
+  leaf_bits_t [NumMovers-1:0] ctx_clear_mask;
+  logic       [NumMovers-1:0] ctx_clear_ready;
+  logic       [NumMovers-1:0] ctx_switch_valid;
+  key_t       [NumMovers-1:0] ctx_switch_key;
+  logic       [NumMovers-1:0] ctx_switch_lost;
+  logic       [NumMovers-1:0] ctx_switch_ready;
+  logic       [NumMovers-1:0] ctx_done;
+  logic                       ovf_room_q;
 
-  localparam int unsigned SettleCycles = 4;
-
-  engine_state_e             state_q;
-  logic          [      2:0] settle_q;
-  book_side_t                eng_side_q;
-  logic                      eng_moved_q;
-  logic                      eng_better_q;
-  logic                      eng_lost_q;
-  key_t                      eng_old_q;
-  logic                      switch_blocked;
-  key_t                      eng_new_q;
-  leaf_bits_t                eng_mask_q;
-  key_t                      eng_cursor_q;
-  logic                      eng_first_q;
-  logic          [      2:0] eng_num_q;
-  logic                      eng_exhausted_q;
-  key_t          [      3:0] eng_keys_q;
-  logic          [      1:0] eng_index_q;
-  level_t                    eng_level_q;
-  logic          [OvfIdxW:0] eng_kept_q;
-
-  logic                      book_quiet;
-
-  assign book_quiet = !sched_move_book_active[eng_side_q[BookSideW-1:1]];
-
-  // Lowest pending side
-  logic       pick_found;
-  book_side_t pick_side;
-
-  always_comb begin
-    pick_found = 1'b0;
-    pick_side  = '0;
-    for (int s = NumBookSides - 1; s >= 0; s--) begin
-      if (pending_q[s]) begin
-        pick_found = 1'b1;
-        pick_side  = book_side_t'(s);
-      end
-    end
+  for (genvar c = 0; c < NumMovers; c++) begin : g_ctx
+    sdw_sched_move_ctx u_ctx (
+        .clk                      (clk),
+        .rst_n                    (rst_n),
+        .move_ctx_phase_odd       (sched_move_phase_odd),
+        .move_ctx_start           (ctx_start[c]),
+        .move_ctx_start_side      (start_side),
+        .ctx_move_busy            (ctx_busy[c]),
+        .ctx_move_moving          (ctx_moving[c]),
+        .ctx_move_side            (ctx_side[c]),
+        .move_ctx_top             (top_q[ctx_side[c]]),
+        .move_ctx_anchor_valid    (sched_move_anchor_valid[ctx_side[c]]),
+        .move_ctx_anchor_key      (sched_move_anchor_key[ctx_side[c]]),
+        .move_ctx_book_storing    (sched_move_book_storing[ctx_side[c][BookSideW-1:1]]),
+        .move_ctx_drain_recent    (sched_move_drain_recent[ctx_side[c]]),
+        .move_ctx_ovf_room        (ovf_room_q),
+        .ctx_move_kill_valid      (ctx_kill_valid[c]),
+        .move_ctx_kill_ready      (ctx_kill_ready[c]),
+        .ctx_move_find_valid      (ctx_find_valid[c]),
+        .ctx_move_find_key        (ctx_find_key[c]),
+        .ctx_move_find_anchor     (ctx_find_anchor[c]),
+        .ctx_move_find_first      (ctx_find_first[c]),
+        .move_ctx_find_ready      (ctx_find_ready[c]),
+        .move_ctx_found_valid     (ctx_found_valid[c]),
+        .move_ctx_found_num       (sched_move_find_num),
+        .move_ctx_found_exhausted (sched_move_find_exhausted),
+        .move_ctx_found_keys      (sched_move_find_keys),
+        .ctx_move_read_valid      (ctx_read_valid[c]),
+        .ctx_move_read_key        (ctx_read_key[c]),
+        .move_ctx_read_ready      (ctx_read_ready[c]),
+        .move_ctx_read_valid_r1   (ctx_read_valid_r1[c]),
+        .move_ctx_read_qty_r1     (sched_move_read_qty_r1),
+        .move_ctx_read_count_r1   (sched_move_read_count_r1),
+        .ctx_move_ovf_valid       (ctx_ovf_valid[c]),
+        .ctx_move_ovf_op          (ctx_ovf_op[c]),
+        .move_ctx_ovf_ready       (ctx_ovf_ready[c]),
+        .move_ctx_ovf_result_valid(ctx_ovf_result_valid[c]),
+        .move_ctx_ovf_result      (sched_move_ovf_result),
+        .ctx_move_write_valid     (ctx_write_valid[c]),
+        .ctx_move_write_level     (ctx_write_level[c]),
+        .move_ctx_write_ready     (ctx_write_ready[c]),
+        .ctx_move_clear_valid     (ctx_clear_valid[c]),
+        .ctx_move_clear_mask      (ctx_clear_mask[c]),
+        .move_ctx_clear_ready     (ctx_clear_ready[c]),
+        .ctx_move_switch_valid    (ctx_switch_valid[c]),
+        .ctx_move_switch_key      (ctx_switch_key[c]),
+        .ctx_move_switch_lost     (ctx_switch_lost[c]),
+        .move_ctx_switch_ready    (ctx_switch_ready[c]),
+        .ctx_move_done            (ctx_done[c])
+    );
   end
-
-  // Plan from the side as it stands once nothing of the book is in flight
-  side_top_t plan_top;
-  key_t      plan_anchor;
-  key_t      plan_distance;
-  logic      plan_move;
-  logic      plan_better;
-  logic      plan_every;
-  key_t      plan_target;
-
-  always_comb begin
-    plan_top = top_q[eng_side_q];
-    plan_anchor = sched_move_anchor_key[eng_side_q];
-    plan_distance = plan_top.level.key - plan_anchor;
-    plan_better = key_lt(plan_distance, GuardLowKey);
-    plan_move = sched_move_anchor_valid[eng_side_q] && plan_top.valid &&
-        (plan_better || key_lt(GuardHighKey, plan_distance));
-    plan_every = plan_better ? key_lt(plan_distance, EveryBetter) :
-        !key_lt(plan_distance, EveryWorse);
-    plan_target = anchor_for(plan_top.level.key);
-  end
-
-  logic find_issue;
-  logic read_issue;
-  logic ovf_issue;
-  logic write_issue;
-  logic [1:0] last_index;
-
-  assign find_issue = (state_q == EngFind) && !sched_move_phase_odd;
-  assign read_issue = state_q == EngRead;
-  assign ovf_issue   = ((state_q == EngInsert) || (state_q == EngEvict) || (state_q == EngTake)) &&
-                       sched_move_ovf_ready;
-  assign write_issue = (state_q == EngWrite) && sched_move_write_ready;
-  assign last_index = 2'(eng_num_q - 3'd1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q     <= EngIdle;
-      pending_q   <= '0;
-      settle_q    <= '0;
-      eng_side_q  <= '0;
-      eng_moved_q <= 1'b0;
-      eng_lost_q  <= 1'b0;
-      eng_kept_q  <= '0;
-      eng_index_q <= '0;
+      ovf_room_q <= 1'b0;
     end else begin
-      if (slide_move_slow_s6) pending_q[slide_move_side_s6] <= 1'b1;
-
-      case (state_q)
-        EngIdle: begin
-          settle_q    <= '0;
-          eng_side_q  <= pick_side;
-          eng_moved_q <= 1'b0;
-          eng_lost_q  <= 1'b0;
-          eng_kept_q  <= '0;
-          if (pick_found) state_q <= EngWait;
-        end
-
-        // Events of the book already started and their store and overflow
-        // writes drain, while other books go on
-        EngWait: begin
-          if (!book_quiet) begin
-            settle_q <= '0;
-          end else if (settle_q != 3'(SettleCycles)) begin
-            settle_q <= settle_q + 3'd1;
-          end else begin
-            state_q <= EngPick;
-          end
-        end
-
-        EngPick: begin
-          state_q <= EngPlan;
-        end
-
-
-        EngPlan: begin
-          eng_moved_q <= plan_move;
-          eng_better_q <= plan_better;
-          eng_old_q <= plan_anchor;
-          eng_new_q <= plan_target;
-          eng_cursor_q <= plan_every ? plan_anchor : plan_target + WindowLast;
-          eng_first_q <= plan_every;
-          eng_mask_q <= plan_better ? word_range(
-              plan_target[SlotW-1:LeafBitW], plan_anchor[SlotW-1:LeafBitW], plan_every
-          ) : word_range(
-              plan_anchor[SlotW-1:LeafBitW], plan_target[SlotW-1:LeafBitW], plan_every
-          );
-          if (!plan_move) begin
-            state_q <= EngSwitch;
-          end else begin
-            state_q <= plan_better ? EngFind : EngClear;
-          end
-        end
-
-        // Spill: list the leaving levels against the old anchor
-        EngFind: begin
-          if (find_issue) state_q <= EngFindWait;
-        end
-
-        EngFindWait: begin
-          if (sched_move_find_valid) begin
-            eng_num_q       <= sched_move_find_num;
-            eng_exhausted_q <= sched_move_find_exhausted;
-            eng_keys_q      <= sched_move_find_keys;
-            eng_index_q     <= '0;
-            state_q         <= (sched_move_find_num == '0) ? EngClear : EngRead;
-          end
-        end
-
-        EngRead: begin
-          if (sched_move_read_ready) state_q <= EngReadWait;
-        end
-
-        EngReadWait: begin
-          if (sched_move_read_valid_r1) begin
-            eng_level_q <= '{
-                key: eng_keys_q[eng_index_q],
-                qty: sched_move_read_qty_r1,
-                count: sched_move_read_count_r1
-            };
-            state_q <= EngInsert;
-          end
-        end
-
-        EngInsert: begin
-          if (ovf_issue) state_q <= EngInsertWait;
-        end
-
-        // The levels go out shallowest first, so when the store fills the
-        // shallowest spilled level is evicted to keep the deepest ones
-        EngInsertWait: begin
-          if (sched_move_ovf_result_valid) begin
-            if (!sched_move_ovf_result.full) begin
-              eng_kept_q <= eng_kept_q + 1'b1;
-              state_q    <= EngNext;
-            end else if (eng_kept_q != '0) begin
-              eng_lost_q <= 1'b1;
-              state_q    <= EngEvict;
-            end else begin
-              eng_lost_q <= 1'b1;
-              state_q    <= EngNext;
-            end
-          end
-        end
-
-        EngEvict: begin
-          if (ovf_issue) state_q <= EngEvictWait;
-        end
-
-        EngEvictWait: begin
-          if (sched_move_ovf_result_valid) begin
-            eng_kept_q <= eng_kept_q - 1'b1;
-            state_q    <= EngInsert;
-          end
-        end
-
-        EngNext: begin
-          eng_index_q <= eng_index_q + 2'd1;
-          if (eng_index_q != last_index) begin
-            state_q <= EngRead;
-          end else if (eng_exhausted_q) begin
-            state_q <= EngClear;
-          end else begin
-            eng_cursor_q <= eng_keys_q[last_index];
-            eng_first_q  <= 1'b0;
-            state_q      <= EngFind;
-          end
-        end
-
-        // Spilled words are emptied after the spill, reused words before
-        // the restore
-        EngClear: begin
-          state_q <= eng_better_q ? EngSwitch : EngTake;
-        end
-
-        EngTake: begin
-          if (ovf_issue) state_q <= EngTakeWait;
-        end
-
-        EngTakeWait: begin
-          if (sched_move_ovf_result_valid) begin
-            eng_level_q     <= sched_move_ovf_result.level0;
-            eng_exhausted_q <= sched_move_ovf_result.exhausted;
-            state_q         <= (sched_move_ovf_result.num_levels != '0) ? EngWrite : EngSwitch;
-          end
-        end
-
-        EngWrite: begin
-          if (write_issue) state_q <= eng_exhausted_q ? EngSwitch : EngTake;
-        end
-
-        // A fast switch of another side takes the switch port first
-        EngSwitch: begin
-          if (!switch_blocked) begin
-            pending_q[eng_side_q] <= 1'b0;
-            state_q               <= EngIdle;
-          end
-        end
-
-        default: state_q <= EngIdle;
-      endcase
+      ovf_room_q <= sched_move_ovf_occupancy < (OvfIdxW + 1)'(OvfEntries - SpillMargin);
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Engine requests
+  // Pending sides and their contexts
+  // ---------------------------------------------------------------------------
+  // A side waits in pending_q from the slow decision to its switch. A side
+  // that no context holds goes to the lowest idle context, one per cycle, and
+  // a side handed over in the cycle of its decision skips the queue.
+  logic       [NumBookSides-1:0] pending_q;
+  logic       [NumBookSides-1:0] held_side;
+  logic       [NumBookSides-1:0] waiting;
+  logic       [NumBookSides-1:0] finished;
+  logic                          start_found;
+  book_side_t                    start_side;
+  logic                          idle_found;
+  logic       [      MoverW-1:0] idle_mover;
+
+  always_comb begin
+    held_side = '0;
+    finished  = '0;
+    for (int c = 0; c < NumMovers; c++) begin
+      if (ctx_busy[c]) held_side[ctx_side[c]] = 1'b1;
+      if (ctx_done[c]) finished[ctx_side[c]] = 1'b1;
+    end
+    waiting = pending_q & ~held_side;
+    if (slide_move_slow_s6 && !held_side[slide_move_side_s6]) waiting[slide_move_side_s6] = 1'b1;
+
+    start_found = 1'b0;
+    start_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (waiting[s]) begin
+        start_found = 1'b1;
+        start_side  = book_side_t'(s);
+      end
+    end
+
+    idle_found = 1'b0;
+    idle_mover = '0;
+    for (int c = NumMovers - 1; c >= 0; c--) begin
+      if (!ctx_busy[c]) begin
+        idle_found = 1'b1;
+        idle_mover = MoverW'(c);
+      end
+    end
+
+    ctx_start = '0;
+    if (start_found && idle_found) ctx_start[idle_mover] = 1'b1;
+  end
+
+  // A decision that comes in the cycle its side finishes stays pending
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else if (slide_move_slow_s6 || (|finished)) begin
+      pending_q <= pending_q & ~finished;
+      if (slide_move_slow_s6) pending_q[slide_move_side_s6] <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Port arbitration
+  // ---------------------------------------------------------------------------
+  // Every shared port goes to the lowest context that asks. The fast path
+  // takes the switch port ahead of every context.
+  function automatic logic [NumMovers-1:0] first_of(input logic [NumMovers-1:0] request);
+    return request & ~(request - NumMovers'(1));
+  endfunction
+
+  logic [NumMovers-1:0] kill_grant;
+  logic [NumMovers-1:0] find_grant;
+  logic [NumMovers-1:0] read_grant;
+  logic [NumMovers-1:0] ovf_grant;
+  logic [NumMovers-1:0] write_grant;
+  logic [NumMovers-1:0] clear_grant;
+  logic [NumMovers-1:0] switch_grant;
+
+  assign kill_grant       = first_of(ctx_kill_valid);
+  assign find_grant       = first_of(ctx_find_valid);
+  assign read_grant       = first_of(ctx_read_valid);
+  assign ovf_grant        = first_of(ctx_ovf_valid);
+  assign write_grant      = first_of(ctx_write_valid);
+  assign clear_grant      = first_of(ctx_clear_valid);
+  assign switch_grant     = slide_move_fast_s6 ? '0 : first_of(ctx_switch_valid);
+
+  assign ctx_kill_ready   = kill_grant;
+  assign ctx_find_ready   = find_grant;
+  assign ctx_read_ready   = sched_move_read_ready ? read_grant : '0;
+  assign ctx_ovf_ready    = ovf_load ? ovf_grant : '0;
+  assign ctx_write_ready  = sched_move_write_ready ? write_grant : '0;
+  assign ctx_clear_ready  = clear_grant;
+  assign ctx_switch_ready = switch_grant;
+
+  // Results return in issue order, so the context of each is carried along
+  logic [MoverW-1:0] read_mover;
+  logic [MoverW-1:0] read_mover_r1;
+  logic [MoverW-1:0] ovf_mover;
+  logic [MoverW-1:0] ovf_mover_s1;
+  logic [MoverW-1:0] ovf_mover_s2;
+  logic [MoverW-1:0] write_mover;
+  logic [MoverW-1:0] clear_mover;
+  logic [MoverW-1:0] switch_mover;
+  logic [MoverW-1:0] kill_mover;
+  logic [MoverW-1:0] find_mover;
+  logic              ovf_issue;
+  logic              ovf_issue_s1;
+
+  always_comb begin
+    read_mover   = '0;
+    ovf_mover    = '0;
+    write_mover  = '0;
+    clear_mover  = '0;
+    switch_mover = '0;
+    kill_mover   = '0;
+    find_mover   = '0;
+    for (int c = 0; c < NumMovers; c++) begin
+      if (read_grant[c]) read_mover = MoverW'(c);
+      if (ovf_grant[c]) ovf_mover = MoverW'(c);
+      if (write_grant[c]) write_mover = MoverW'(c);
+      if (clear_grant[c]) clear_mover = MoverW'(c);
+      if (switch_grant[c]) switch_mover = MoverW'(c);
+      if (kill_grant[c]) kill_mover = MoverW'(c);
+      if (find_grant[c]) find_mover = MoverW'(c);
+    end
+  end
+
+  // The overflow op waits in a register, which keeps the context muxes off
+  // the path into the store's compare stage
+  logic                 ovf_load;
+  logic                 ovf_request_q;
+  ovf_op_t              ovf_op_q;
+  logic    [MoverW-1:0] ovf_mover_q;
+
+  assign ovf_issue = ovf_request_q && sched_move_ovf_ready;
+  assign ovf_load  = !ovf_request_q || ovf_issue;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_request_q <= 1'b0;
+    end else if (ovf_load) begin
+      ovf_request_q <= |ctx_ovf_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ovf_load && (|ctx_ovf_valid)) begin
+      ovf_op_q    <= ctx_ovf_op[ovf_mover];
+      ovf_mover_q <= ovf_mover;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_issue_s1 <= 1'b0;
+    end else begin
+      ovf_issue_s1 <= ovf_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (move_sched_read_valid && sched_move_read_ready) read_mover_r1 <= read_mover;
+    if (ovf_issue) ovf_mover_s1 <= ovf_mover_q;
+    if (ovf_issue_s1) ovf_mover_s2 <= ovf_mover_s1;
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumMovers; c++) begin
+      ctx_found_valid[c] = sched_move_find_valid && (sched_move_find_mover == MoverW'(c));
+      ctx_read_valid_r1[c] = sched_move_read_valid_r1 && (read_mover_r1 == MoverW'(c));
+      ctx_ovf_result_valid[c] = sched_move_ovf_result_valid && (ovf_mover_s2 == MoverW'(c));
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Shared ports
+  // ---------------------------------------------------------------------------
+  // Refills of other sides keep running. Only the sliding sides stop
+  // searching from the plan to the switch, and any search waits for a cycle
+  // in which the engine searches.
+  assign move_sched_refill_pause = |ctx_find_valid;
+
+  assign move_sched_kill_valid   = |ctx_kill_valid;
+  assign move_sched_kill_side    = ctx_side[kill_mover];
+
+  assign move_sched_find_valid   = |ctx_find_valid;
+  assign move_sched_find_mover   = find_mover;
+  assign move_sched_find_side    = ctx_side[find_mover];
+  assign move_sched_find_key     = ctx_find_key[find_mover];
+  assign move_sched_find_anchor  = ctx_find_anchor[find_mover];
+  assign move_sched_find_first   = ctx_find_first[find_mover];
+
+  assign move_sched_read_valid   = |ctx_read_valid;
+  assign move_sched_read_side    = ctx_side[read_mover];
+  assign move_sched_read_key     = ctx_read_key[read_mover];
+
+  assign move_sched_ovf_valid    = ovf_request_q;
+  assign move_sched_ovf_op       = ovf_op_q;
+
+  assign move_sched_write_valid  = |ctx_write_valid;
+  assign move_sched_write_side   = ctx_side[write_mover];
+  assign move_sched_write_key    = ctx_write_level[write_mover].key;
+  assign move_sched_write_qty    = ctx_write_level[write_mover].qty;
+  assign move_sched_write_count  = ctx_write_level[write_mover].count;
+
+  assign move_deep_clear_valid   = |ctx_clear_valid;
+  assign move_deep_clear_side    = ctx_side[clear_mover];
+  assign move_deep_clear_mask    = ctx_clear_mask[clear_mover];
+
+  // ---------------------------------------------------------------------------
+  // Anchor switch and lost levels
+  // ---------------------------------------------------------------------------
+  assign move_slide_switch_valid = |switch_grant;
+  assign move_slide_switch_side  = ctx_side[switch_mover];
+  assign move_slide_switch_key   = ctx_switch_key[switch_mover];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      move_sched_lost_valid <= 1'b0;
+      move_sched_lost_book  <= '0;
+    end else begin
+      move_sched_lost_valid <= (|switch_grant) && ctx_switch_lost[switch_mover];
+      move_sched_lost_book  <= ctx_side[switch_mover][BookSideW-1:1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Books held and sides moving
   // ---------------------------------------------------------------------------
   // Books with a slide pending or running start no event. The block is
   // raised from the slow decision itself, so no event of the book starts
@@ -408,83 +454,16 @@ module sdw_sched_move
       end
     end
   end
-  // Refills of other sides keep running. Only the sliding side stops searching
-  // from the plan to the switch, and any search waits for a cycle in which the
-  // engine searches.
-  assign move_sched_refill_pause = find_issue;
 
   always_comb begin
     move_sched_side_moving = '0;
-    if ((state_q != EngIdle) && (state_q != EngWait)) move_sched_side_moving[eng_side_q] = 1'b1;
-  end
-  assign move_sched_kill_valid  = state_q == EngPlan;
-  assign move_sched_kill_side   = eng_side_q;
-
-  assign move_sched_find_valid  = find_issue;
-  assign move_sched_find_side   = eng_side_q;
-  assign move_sched_find_key    = eng_cursor_q;
-  assign move_sched_find_anchor = eng_old_q;
-  assign move_sched_find_first  = eng_first_q;
-
-  assign move_sched_read_valid  = read_issue;
-  assign move_sched_read_side   = eng_side_q;
-  assign move_sched_read_key    = eng_keys_q[eng_index_q];
-
-  always_comb begin
-    move_sched_ovf_valid = (state_q == EngInsert) || (state_q == EngEvict) || (state_q == EngTake);
-    move_sched_ovf_op = '0;
-    move_sched_ovf_op.book_side = eng_side_q;
-    move_sched_ovf_op.kind = OvfTake;
-    if (state_q == EngInsert) begin
-      move_sched_ovf_op.kind  = OvfInsert;
-      move_sched_ovf_op.key   = eng_level_q.key;
-      move_sched_ovf_op.qty   = eng_level_q.qty;
-      move_sched_ovf_op.count = eng_level_q.count;
-    end else if (state_q == EngEvict) begin
-      move_sched_ovf_op.key   = eng_new_q + WindowLast;
-      move_sched_ovf_op.limit = eng_old_q + WindowSpan;
-    end else begin
-      move_sched_ovf_op.key   = eng_old_q + WindowLast;
-      move_sched_ovf_op.limit = eng_new_q + WindowSpan;
+    move_slide_busy        = pending_q;
+    for (int c = 0; c < NumMovers; c++) begin
+      if (ctx_moving[c]) move_sched_side_moving[ctx_side[c]] = 1'b1;
+      if (ctx_busy[c]) move_slide_busy[ctx_side[c]] = 1'b1;
     end
   end
 
-  assign move_sched_write_valid  = state_q == EngWrite;
-  assign move_sched_write_side   = eng_side_q;
-  assign move_sched_write_key    = eng_level_q.key;
-  assign move_sched_write_qty    = eng_level_q.qty;
-  assign move_sched_write_count  = eng_level_q.count;
-
-  assign move_deep_clear_valid   = (state_q == EngClear) && eng_moved_q;
-  assign move_deep_clear_side    = eng_side_q;
-  assign move_deep_clear_mask    = eng_mask_q;
-
-  // ---------------------------------------------------------------------------
-  // Anchor switch and lost levels
-  // ---------------------------------------------------------------------------
-  assign switch_blocked          = eng_moved_q && slide_move_fast_s6;
-  assign move_slide_switch_valid = (state_q == EngSwitch) && eng_moved_q && !slide_move_fast_s6;
-  assign move_slide_switch_side  = eng_side_q;
-  assign move_slide_switch_key   = eng_new_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_sched_lost_valid <= 1'b0;
-      move_sched_lost_book  <= '0;
-    end else begin
-      move_sched_lost_valid <= (state_q == EngSwitch) && !switch_blocked && eng_lost_q;
-      move_sched_lost_book  <= eng_side_q[BookSideW-1:1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Pending and moving sides
-  // ---------------------------------------------------------------------------
   assign move_slide_pending = pending_q;
-
-  always_comb begin
-    move_slide_busy = pending_q;
-    if (state_q != EngIdle) move_slide_busy[eng_side_q] = 1'b1;
-  end
 
 endmodule

@@ -13,3 +13,5 @@ rtl/sva/sdw_snap_sva.sv
 rtl/sva/sdw_egress_sva.sv
 rtl/sva/sdw_regs_sva.sv
 rtl/sva/sdw_slide_sva.sv
+rtl/sva/sdw_move_ctx_sva.sv
+rtl/sva/sdw_move_sva.sv

@@ -9,6 +9,7 @@ rtl/sdw_sched_refill.sv
 rtl/sdw_sched_held.sv
 rtl/sdw_sched_park.sv
 rtl/sdw_sched_slide.sv
+rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
 rtl/sdw_sched.sv
 rtl/sdw_ladder_pass.sv
@@ -16,6 +17,8 @@ rtl/sdw_ladder.sv
 rtl/sva/sdw_ladder_sva.sv
 rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_sched_sva.sv
+rtl/sva/sdw_move_ctx_sva.sv
+rtl/sva/sdw_move_sva.sv
 rtl/sva/sdw_deep_sva.sv
 dv/unit/levelpipe/levelpipe_model.sv
 dv/unit/levelpipe/tb_levelpipe.sv

@@ -474,32 +474,39 @@ module tb_levelpipe;
   int ovf_moves;
   int ovf_peak;
 
-  // Slides of the move engine, from the fast path test to the anchor switch
+  // Slides of the move engine per book side, from the slow decision to the
+  // end of the side's pending flag
   int     engine_slides;
-  longint engine_start;
-  int     engine_levels;
+  longint engine_start [NumBookSides];
+  int     engine_levels[NumBookSides];
   int     engine_small_max;
   int     engine_max;
-  bit     engine_running;
+  bit     engine_running[NumBookSides];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      engine_running = 0;
+      foreach (engine_running[s]) engine_running[s] = 0;
     end else begin
-      if (u_sched.u_slide.slow_s6 && !engine_running) begin
-        engine_running = 1;
-        engine_start   = cycle;
-        engine_levels  = 0;
-      end
-      if (engine_running && ovf_op_valid && ovf_op.kind inside {OvfInsert, OvfTake}) begin
-        engine_levels++;
-      end
-      if (engine_running && (u_sched.u_move.state_q == 0) && !(|u_sched.u_move.pending_q)) begin
-        engine_running = 0;
-        engine_slides++;
-        if (int'(cycle - engine_start) > engine_max) engine_max = int'(cycle - engine_start);
-        if (engine_levels <= 4 && int'(cycle - engine_start) > engine_small_max) begin
-          engine_small_max = int'(cycle - engine_start);
+      for (int s = 0; s < NumBookSides; s++) begin
+        int took;
+        if (u_sched.u_slide.slow_s6 && u_sched.u_slide.side_s6 == book_side_t'(s) &&
+            !engine_running[s]) begin
+          engine_running[s] = 1;
+          engine_start[s]   = cycle;
+          engine_levels[s]  = 0;
+        end
+        if (engine_running[s] && ovf_result.valid && ovf_result.book_side == book_side_t'(s) &&
+            (ovf_result.kind == OvfInsert ||
+             (ovf_result.kind == OvfTake && ovf_result.num_levels != 0))) begin
+          engine_levels[s]++;
+        end
+        if (engine_running[s] && !u_sched.u_move.pending_q[s] &&
+            !(u_sched.u_slide.slow_s6 && u_sched.u_slide.side_s6 == book_side_t'(s))) begin
+          engine_running[s] = 0;
+          engine_slides++;
+          took = int'(cycle - engine_start[s]);
+          if (took > engine_max) engine_max = took;
+          if (engine_levels[s] <= 4 && took > engine_small_max) engine_small_max = took;
         end
       end
     end
