@@ -168,18 +168,18 @@ Engine              The side has no slide waiting for the engine or in it
 ==================  =========================================================
 
 The move engine takes every other slide. It has four slide contexts, so up to
-four sides move levels at once, one context per side. A pending side goes to
-the lowest idle context, one side per cycle, and a side whose slow decision
-finds a context idle is handed over in the cycle of the decision. A book with
-a slide pending or running is blocked through ``sched_ingress_block``, so
-ingress starts none of its events while other books flow. A context waits
-until no event of the book has a store or overflow write left (events started
-in S to S+6) and no held write of the side was drained in the last two
-cycles. It then kills the side's refill contexts, stops that side's searches
-and every held write, and plans the slide from the side's current top. The
-contexts use the store, find-next and the overflow store only in cycles that
-events leave. Each shared port goes to the lowest context that asks, and
-engine searches go ahead of refill searches.
+four sides move levels at once, one context per side. Each cycle the lowest
+side that waits, including the side of a slow decision in that cycle, goes to
+the lowest idle context, so a slide can start in the cycle of its decision. A
+book with a slide pending or running is blocked through
+``sched_ingress_block``, so ingress starts none of its events while other
+books flow. A context waits until no event of the book has a store or overflow
+write left (events started in S to S+6) and no held write of the side was
+drained in the last two cycles. It then kills the side's refill contexts,
+stops that side's searches and every held write, and plans the slide from the
+side's current top. The contexts use the store, find-next and the overflow
+store only in cycles that events leave. Each shared port goes to the lowest
+context that asks, and engine searches go ahead of refill searches.
 
 A better slide lists the leaving levels by find-next against the old anchor,
 up to four per search. The reads of a batch go out one per granted cycle, and
