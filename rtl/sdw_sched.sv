@@ -159,10 +159,7 @@ module sdw_sched
   logic                                       release_s5;
   book_side_t                                 release_side_s5;
 
-  // Read by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [NumBookSides-1:0][OvfIdxW:0] ovf_levels_packed;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
@@ -202,7 +199,11 @@ module sdw_sched
   logic                          slide_found_valid;
 
   // The tag's top bit marks a search of the slide engine or the snapshot
-  // walk, told apart by the lowest bit
+  // walk, told apart by the lowest bit. The bits between carry the slide
+  // context.
+  localparam int unsigned NumMovers = 4;
+  localparam int unsigned MoverW = 2;
+
   assign refill_found_valid = deep_sched_find_valid_f3 && !deep_sched_find_tag_f3[FindTagW-1];
   assign slide_found_valid  = deep_sched_find_valid_f3 && deep_sched_find_tag_f3[FindTagW-1] &&
                               !deep_sched_find_tag_f3[0];
@@ -1045,10 +1046,11 @@ module sdw_sched
   // Slides
   // ---------------------------------------------------------------------------
   logic       [             6:0] start_history_q;
-  logic       [    NumBooks-1:0] book_active;
+  logic       [    NumBooks-1:0] book_storing;
   logic       [    NumBooks-1:0] slide_block;
   logic       [    NumBooks-1:0] ladder_low;
   logic                          slide_find_valid;
+  logic       [      MoverW-1:0] slide_find_mover;
   book_side_t                    slide_find_side;
   key_t                          slide_find_key;
   key_t                          slide_find_anchor;
@@ -1056,6 +1058,17 @@ module sdw_sched
   book_side_t                    slide_read_side;
   key_t                          slide_read_key;
   logic       [NumBookSides-1:0] slide_busy;
+  logic                          slide_slow_s6;
+  book_side_t                    slide_side_s6;
+  logic                          slide_fast_s6;
+  key_t       [NumBookSides-1:0] slide_plan_key;
+  logic       [NumBookSides-1:0] slide_plan_void;
+  logic       [NumBookSides-1:0] move_pending;
+  logic       [NumBookSides-1:0] move_busy;
+  logic                          move_switch_valid;
+  book_side_t                    move_switch_side;
+  key_t                          move_switch_key;
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1071,68 +1084,106 @@ module sdw_sched
 
 
   sdw_sched_slide u_slide (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .sched_slide_phase_odd       (phase_odd_q),
-      .ladder_slide_result_s4      (result_s4),
-      .sched_slide_event_valid_s4  (valid_s4 && commit_s4 && !clear_s4),
-      .sched_slide_event_side_s4   (side_bs_s4),
-      .sched_slide_change0_s4      (change0_s4),
-      .sched_slide_change1_s4      (change1_s4),
-      .sched_slide_loc0_s4         (loc0_s4),
-      .sched_slide_loc1_s4         (loc1_s4),
-      .sched_slide_anchor_valid    (anchor_valid_q),
-      .sched_slide_anchor_key      (anchor_key_q),
-      .deep_slide_summary          (deep_sched_summary),
-      .sched_slide_ovf_empty       (~ovf_nonempty),
-      .sched_slide_ovf_occupancy   (ovf_sched_occupancy),
-      .sched_slide_drain_recent    (drain_recent),
-      .sched_slide_book_active     (book_active),
-      .slide_sched_park_s5         (park_s5),
-      .slide_sched_book_hold       (book_hold),
-      .slide_sched_switch_valid    (switch_valid),
-      .slide_sched_switch_side     (switch_side),
-      .slide_sched_switch_key      (switch_key),
-      .slide_sched_block           (slide_block),
-      .slide_sched_refill_pause    (refill_pause),
-      .slide_sched_side_moving     (side_moving),
-      .slide_sched_kill_valid      (refill_kill_valid),
-      .slide_sched_kill_side       (refill_kill_side),
-      .slide_sched_side_busy       (slide_busy),
-      .slide_sched_find_valid      (slide_find_valid),
-      .slide_sched_find_side       (slide_find_side),
-      .slide_sched_find_key        (slide_find_key),
-      .slide_sched_find_anchor     (slide_find_anchor),
-      .slide_sched_find_first      (slide_find_first),
-      .sched_slide_find_valid      (slide_found_valid),
-      .sched_slide_find_num        (deep_sched_find_num_f3),
-      .sched_slide_find_exhausted  (deep_sched_find_exhausted_f3),
-      .sched_slide_find_keys       (deep_sched_find_keys_f3),
-      .slide_sched_read_valid      (slide_read_valid),
-      .slide_sched_read_side       (slide_read_side),
-      .slide_sched_read_key        (slide_read_key),
-      .sched_slide_read_ready      (deep_sched_read_grant),
-      .sched_slide_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
-      .sched_slide_read_qty_r1     (deep_sched_read_qty_r1),
-      .sched_slide_read_count_r1   (deep_sched_read_count_r1),
-      .slide_sched_ovf_valid       (slide_ovf_valid),
-      .slide_sched_ovf_op          (slide_ovf_op),
-      .sched_slide_ovf_ready       (slide_ovf_ready),
-      .sched_slide_ovf_result_valid(ovf_result.valid && (owner_s2 == OwnSlide)),
-      .sched_slide_ovf_result      (ovf_result),
-      .slide_sched_write_valid     (slide_write_valid),
-      .slide_sched_write_side      (slide_write_side),
-      .slide_sched_write_key       (slide_write_key),
-      .slide_sched_write_qty       (slide_write_qty),
-      .slide_sched_write_count     (slide_write_count),
-      .sched_slide_write_ready     (slide_write_take),
-      .slide_deep_clear_valid      (sched_deep_clear_valid),
-      .slide_deep_clear_side       (sched_deep_clear_side),
-      .slide_deep_clear_mask       (sched_deep_clear_mask),
-      .slide_sched_lost_valid      (lost_valid),
-      .slide_sched_lost_book       (lost_book),
-      .slide_regs_slide            (sched_regs_slide),
-      .slide_regs_slide_side       (sched_regs_slide_side)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .ladder_slide_result_s4    (result_s4),
+      .sched_slide_event_valid_s4(valid_s4 && commit_s4 && !clear_s4),
+      .sched_slide_event_side_s4 (side_bs_s4),
+      .sched_slide_change0_s4    (change0_s4),
+      .sched_slide_change1_s4    (change1_s4),
+      .sched_slide_loc0_s4       (loc0_s4),
+      .sched_slide_loc1_s4       (loc1_s4),
+      .sched_slide_anchor_valid  (anchor_valid_q),
+      .sched_slide_anchor_key    (anchor_key_q),
+      .deep_slide_summary        (deep_sched_summary),
+      .sched_slide_ovf_empty     (~ovf_nonempty),
+      .sched_slide_ovf_occupancy (ovf_sched_occupancy),
+      .sched_slide_ovf_levels    (ovf_levels_packed),
+      .sched_slide_level_total   (total_q),
+      .sched_slide_drain_recent  (drain_recent),
+      .sched_slide_book_active   (book_active),
+      .slide_sched_park_s5       (park_s5),
+      .slide_sched_book_hold     (book_hold),
+      .slide_sched_switch_valid  (switch_valid),
+      .slide_sched_switch_side   (switch_side),
+      .slide_sched_switch_key    (switch_key),
+      .slide_move_slow_s6        (slide_slow_s6),
+      .slide_move_side_s6        (slide_side_s6),
+      .slide_move_fast_s6        (slide_fast_s6),
+      .slide_move_plan_key       (slide_plan_key),
+      .slide_move_plan_void      (slide_plan_void),
+      .move_slide_pending        (move_pending),
+      .move_slide_busy           (move_busy),
+      .move_slide_side_moving    (side_moving),
+      .move_slide_switch_valid   (move_switch_valid),
+      .move_slide_switch_side    (move_switch_side),
+      .move_slide_switch_key     (move_switch_key),
+      .slide_sched_side_busy     (slide_busy),
+      .slide_regs_slide          (sched_regs_slide),
+      .slide_regs_slide_side     (sched_regs_slide_side)
+  );
+
+  sdw_sched_move #(
+      .NumMovers(NumMovers),
+      .MoverW   (MoverW)
+  ) u_move (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sched_move_phase_odd       (phase_odd_q),
+      .slide_move_slow_s6         (slide_slow_s6),
+      .slide_move_side_s6         (slide_side_s6),
+      .slide_move_fast_s6         (slide_fast_s6),
+      .slide_move_plan_key        (slide_plan_key),
+      .slide_move_plan_void       (slide_plan_void),
+      .sched_move_anchor_valid    (anchor_valid_q),
+      .sched_move_anchor_key      (anchor_key_q),
+      .sched_move_book_storing    (book_storing),
+      .sched_move_drain_recent    (drain_recent),
+      .sched_move_ovf_occupancy   (ovf_sched_occupancy),
+      .move_slide_pending         (move_pending),
+      .move_slide_busy            (move_busy),
+      .move_slide_switch_valid    (move_switch_valid),
+      .move_slide_switch_side     (move_switch_side),
+      .move_slide_switch_key      (move_switch_key),
+      .move_sched_block           (slide_block),
+      .move_sched_refill_pause    (refill_pause),
+      .move_sched_side_moving     (side_moving),
+      .move_sched_kill_valid      (refill_kill_valid),
+      .move_sched_kill_side       (refill_kill_side),
+      .move_sched_find_valid      (slide_find_valid),
+      .move_sched_find_mover      (slide_find_mover),
+      .move_sched_find_side       (slide_find_side),
+      .move_sched_find_key        (slide_find_key),
+      .move_sched_find_anchor     (slide_find_anchor),
+      .move_sched_find_first      (slide_find_first),
+      .sched_move_find_valid      (slide_found_valid),
+      .sched_move_find_mover      (deep_sched_find_tag_f3[MoverW:1]),
+      .sched_move_find_num        (deep_sched_find_num_f3),
+      .sched_move_find_exhausted  (deep_sched_find_exhausted_f3),
+      .sched_move_find_keys       (deep_sched_find_keys_f3),
+      .move_sched_read_valid      (slide_read_valid),
+      .move_sched_read_side       (slide_read_side),
+      .move_sched_read_key        (slide_read_key),
+      .sched_move_read_ready      (deep_sched_read_grant),
+      .sched_move_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
+      .sched_move_read_qty_r1     (deep_sched_read_qty_r1),
+      .sched_move_read_count_r1   (deep_sched_read_count_r1),
+      .move_sched_ovf_valid       (slide_ovf_valid),
+      .move_sched_ovf_op          (slide_ovf_op),
+      .sched_move_ovf_ready       (slide_ovf_ready),
+      .sched_move_ovf_result_valid(ovf_result.valid && (owner_s2 == OwnSlide)),
+      .sched_move_ovf_result      (ovf_result),
+      .move_sched_write_valid     (slide_write_valid),
+      .move_sched_write_side      (slide_write_side),
+      .move_sched_write_key       (slide_write_key),
+      .move_sched_write_qty       (slide_write_qty),
+      .move_sched_write_count     (slide_write_count),
+      .sched_move_write_ready     (slide_write_take),
+      .move_deep_clear_valid      (sched_deep_clear_valid),
+      .move_deep_clear_side       (sched_deep_clear_side),
+      .move_deep_clear_mask       (sched_deep_clear_mask),
+      .move_sched_lost_valid      (lost_valid),
+      .move_sched_lost_book       (lost_book)
   );
 
   // Held writes wait while the engine moves levels
@@ -1171,7 +1222,10 @@ module sdw_sched
   assign sched_snap_anchor_valid = anchor_valid_q;
   assign sched_snap_anchor_key   = anchor_key_q;
 
-  // Books with an event between its start and its record
+  // Books with an event whose store or overflow write is still to land, from
+  // S to S+6
+  localparam int unsigned StoreHistory = 6;
+
   book_t [6:0] start_book_q;
 
   always_ff @(posedge clk) begin
@@ -1183,9 +1237,9 @@ module sdw_sched
 
   always_comb begin
     for (int b = 0; b < NumBooks; b++) begin
-      book_active[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
-      for (int k = 0; k < 7; k++) begin
-        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_active[b] = 1'b1;
+      book_storing[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
+      for (int k = 0; k < StoreHistory; k++) begin
+        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_storing[b] = 1'b1;
       end
       sched_snap_book_busy[b] = book_parked[b] || sched_snap_side_busy[
           book_side(book_t'(b), SideBid)] || sched_snap_side_busy[book_side(book_t'(b), SideAsk)] ||
@@ -1219,7 +1273,7 @@ module sdw_sched
     sched_deep_find_anchor_f0 = refill_find_anchor;
     sched_deep_find_first_f0  = 1'b0;
     if (slide_find_valid) begin
-      sched_deep_find_tag_f0    = {1'b1, {CtxW{1'b0}}};
+      sched_deep_find_tag_f0    = {1'b1, (CtxW - 1)'(slide_find_mover), 1'b0};
       sched_deep_find_side_f0   = slide_find_side;
       sched_deep_find_key_f0    = slide_find_key;
       sched_deep_find_anchor_f0 = slide_find_anchor;
