@@ -101,6 +101,24 @@ reissued only when its search key no longer equals the ladder's horizon, when
 its book is cleared, when it is evicted because all eight are busy, or when
 all its levels emptied while more may exist.
 
+A context whose window search comes back exhausted while its side has
+overflow levels continues with an overflow search (OvfFind) after its own
+search key, which returns the next two overflow levels of the side with their
+quantities and counts. Overflow levels lie beyond every key of the window, so
+they follow the window levels of the context. The search is granted in a
+cycle that events and the move engine leave on the overflow port, one at a
+time, and its result returns two cycles later. Its result holds every change
+that reached the overflow store before the grant, so the context drops the
+overflow changes it applied before the grant and ignores them until the
+result. A change that an event sends to the overflow store after the grant is
+applied to the found levels, either from the pass in the cycle after an
+even-cycle grant or by the pass in the cycle of the result. A context that
+continues from an overflow level searches the overflow store at once, without
+a window search. A context waiting for an overflow search, or ending on an
+overflow level, is cancelled when its side's anchor switches. The append of an
+exhausted overflow search makes the horizon infinite, so the ladder always
+holds the best 34 levels of both stores once its refills have settled.
+
 Store Locations
 ===============
 
@@ -123,23 +141,28 @@ Cycle           Owner
 ==============  ===========================================================
 S+3 (odd)       First overflow change of the event, or the clear of a book
 S+4 (even)      Second overflow change of a modify
-Any free cycle  Slide engine, then the snapshot walk
+Any free cycle  Slide engine, then a held write beyond the window, then a
+                refill search, then the snapshot walk
 ==============  ===========================================================
 
 A held change is always in the ladder, so its store part is an absolute
 level. It waits in a buffer of 8 entries, one per key with the last write
 kept, and is written through slot B in an even cycle that no event uses once
-its side's anchor covers the key. A later store write of the same key removes
-the entry. An entry whose level has emptied is dropped when its key lies
-outside the window.
+its side's anchor covers the key. A second slide can leave the key deeper than
+the window before the entry is written, and the entry is then inserted into
+the overflow store (OvfInsert) in a free cycle of its port. A level lost to a
+full store there is reported like a level lost by a spill. A later store write
+of the same key removes the entry. A change that would go to the overflow
+store while an entry of its key waits is found in S+3 and treated as a held
+change instead, so the entry takes its new absolute level. An entry whose level
+has emptied is dropped when its key lies outside the window. No entry waits
+more than 64 cycles in which held writes are enabled once its key has a store,
+which the held-write checker asserts.
 
 Each side counts its live levels from the ladder results and from the store
 results of changes below the ladder. A side's anchor is released in the S+5 of
 the event that brings the count to 0, and an event in S+3 in that cycle
-already sees the side without an anchor. A refill never reports a side
-exhausted while the side has overflow levels. The refill does not search the
-overflow store, so a ladder that needs levels from there keeps its horizon and
-searches again.
+already sees the side without an anchor.
 
 Anchor Sliding
 ==============
@@ -195,7 +218,14 @@ record uses. When a lost level finds no parked record, the next record of
 the book carries the error.
 
 A book is also blocked while one of its sides has fewer than 4 ladder levels,
-an unfinished refill and more levels than its ladder and overflow store hold
-together. Those levels lie in the level store, so the refill can always fetch
-them. The block keeps a drain through levels that a slide has just restored
-from outrunning the refill.
+an unfinished refill and more levels than its ladder holds. The refill fetches
+those levels from either store. The block keeps a drain through levels that a
+slide has just restored, or through overflow levels, from outrunning the
+refill.
+
+A side whose window empties while the overflow store still holds levels of
+it slides to its first overflow level in two ways. When the ladder already
+holds that level, the event that removes the last window level leaves it as
+the new top, which triggers the slide. Otherwise the refill appends it from
+the overflow store, and the top that the append pass reports triggers the
+slide through the move engine.

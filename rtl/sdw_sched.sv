@@ -155,6 +155,9 @@ module sdw_sched
 
   logic                                       switch_valid;
   book_side_t                                 switch_side;
+  ovf_owner_e                                 owner_s0;
+  ovf_owner_e                                 owner_s1;
+  ovf_owner_e                                 owner_s2;
   key_t                                       switch_key;
   logic                                       release_s5;
   book_side_t                                 release_side_s5;
@@ -200,6 +203,12 @@ module sdw_sched
   logic                          snap_read_r1;
   logic                          refill_found_valid;
   logic                          slide_found_valid;
+  logic                          refill_ovf_valid;
+  book_side_t                    refill_ovf_side;
+  key_t                          refill_ovf_key;
+  logic                          refill_ovf_grant;
+  logic                          ovf0_s3;
+  logic                          ovf1_s3;
 
   // The tag's top bit marks a search of the slide engine or the snapshot
   // walk, told apart by the lowest bit
@@ -225,6 +234,7 @@ module sdw_sched
       .sched_refill_event_side_s3   (event_side_s3),
       .sched_refill_change0_s3      (ordtab_sched_event_s3.change0),
       .sched_refill_change1_s3      (ordtab_sched_event_s3.change1),
+      .sched_refill_ovf_s3          ({ovf1_s3, ovf0_s3}),
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
@@ -232,6 +242,8 @@ module sdw_sched
       .sched_refill_kill_valid      (refill_kill_valid),
       .sched_refill_kill_side       (refill_kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
+      .sched_refill_switch_valid    (switch_valid),
+      .sched_refill_switch_side     (switch_side),
       .ladder_refill_status         (ladder_sched_status),
       .sched_refill_anchor_key      (anchor_key_q),
       .refill_deep_find_valid_f0    (refill_find_valid),
@@ -244,6 +256,15 @@ module sdw_sched
       .deep_refill_find_num_f3      (deep_sched_find_num_f3),
       .deep_refill_find_exhausted_f3(deep_sched_find_exhausted_f3),
       .deep_refill_find_keys_f3     (deep_sched_find_keys_f3),
+      .refill_ovf_find_valid        (refill_ovf_valid),
+      .refill_ovf_find_side         (refill_ovf_side),
+      .refill_ovf_find_key          (refill_ovf_key),
+      .sched_refill_ovf_grant       (refill_ovf_grant),
+      .sched_refill_ovf_valid       (ovf_sched_result.valid && (owner_s2 == OwnRefill)),
+      .sched_refill_ovf_num         (ovf_sched_result.num_levels),
+      .sched_refill_ovf_exhausted   (ovf_sched_result.exhausted),
+      .sched_refill_ovf_level0      (ovf_sched_result.level0),
+      .sched_refill_ovf_level1      (ovf_sched_result.level1),
       .refill_deep_read_valid       (refill_read_valid),
       .refill_deep_read_side        (refill_read_side),
       .refill_deep_read_key         (refill_read_key),
@@ -304,8 +325,17 @@ module sdw_sched
     end
   end
 
-  assign loc0_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change0.key, anchor_s3);
-  assign loc1_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change1.key, anchor_s3);
+  // A change deeper than the window whose level still waits as a held write
+  // updates that held write, because the overflow store has no entry for it
+  // yet.
+  store_loc_e place0_s3;
+  store_loc_e place1_s3;
+  logic [1:0] held_probe_hit_s3;
+
+  assign place0_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change0.key, anchor_s3);
+  assign place1_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change1.key, anchor_s3);
+  assign loc0_s3 = ((place0_s3 == LocOvf) && held_probe_hit_s3[0]) ? LocHeld : place0_s3;
+  assign loc1_s3 = ((place1_s3 == LocOvf) && held_probe_hit_s3[1]) ? LocHeld : place1_s3;
   assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3);
 
   // ---------------------------------------------------------------------------
@@ -335,8 +365,6 @@ module sdw_sched
   // The first change deeper than the window goes out in S+3, so its result
   // is back in S+5 with the slot A read. Only a modify with both changes
   // there needs the S+4 slot, and its record takes the late path.
-  logic          ovf0_s3;
-  logic          ovf1_s3;
   logic          ovf_event_s3;
   logic          ovf_clear_s3;
   logic          ovf_first1_s3;
@@ -459,10 +487,15 @@ module sdw_sched
   count_t     drain_count;
   logic       drain_take;
   logic       drain_enable;
+  logic       spill_valid;
+  book_side_t spill_side;
+  key_t       spill_key;
+  qty_t       spill_qty;
+  count_t     spill_count;
+  logic       spill_take;
 
   assign slide_write_take = slide_write_valid && !phase_odd_q && !event_b_s4;
-  assign drain_take = drain_valid && drain_enable && !phase_odd_q && !event_b_s4 &&
-                      !slide_write_take;
+  assign drain_take = drain_valid && !phase_odd_q && !event_b_s4 && !slide_write_take;
 
   always_comb begin
     sched_deep_a_valid_s4  = valid_s4 && (clear_s4 || (swap_s4 ? deep1_s4 : deep0_s4));
@@ -510,17 +543,27 @@ module sdw_sched
       .sched_held_write_count ({result_s4.change1.count, result_s4.change0.count}),
       .sched_held_direct_valid({valid_s4 && deep1_s4, valid_s4 && deep0_s4}),
       .sched_held_direct_key  ({change1_s4.key, change0_s4.key}),
+      .sched_held_probe_side  (event_side_s3),
+      .sched_held_probe_key   ({ordtab_sched_event_s3.change1.key, ordtab_sched_event_s3.change0.key}),
+      .held_sched_probe_hit   (held_probe_hit_s3),
       .sched_held_clear_valid (valid_s4 && clear_s4),
       .sched_held_clear_book  (ev_s4.book),
       .sched_held_anchor_valid(anchor_valid_q),
       .sched_held_anchor_key  (anchor_key_q),
       .sched_held_anchor_moved(anchor_moved_q),
+      .sched_held_enable      (drain_enable),
       .held_sched_drain_valid (drain_valid),
       .held_sched_drain_side  (drain_side),
       .held_sched_drain_key   (drain_key),
       .held_sched_drain_qty   (drain_qty),
       .held_sched_drain_count (drain_count),
       .sched_held_drain_take  (drain_take),
+      .held_sched_spill_valid (spill_valid),
+      .held_sched_spill_side  (spill_side),
+      .held_sched_spill_key   (spill_key),
+      .held_sched_spill_qty   (spill_qty),
+      .held_sched_spill_count (spill_count),
+      .sched_held_spill_take  (spill_take),
       .held_sched_side_busy   (held_busy)
   );
 
@@ -621,9 +664,6 @@ module sdw_sched
   logic        slide_ovf_valid;
   ovf_op_t     slide_ovf_op;
   logic        slide_ovf_ready;
-  ovf_owner_e  owner_s0;
-  ovf_owner_e  owner_s1;
-  ovf_owner_e  owner_s2;
   ovf_result_t ovf_result;
 
   always_comb begin
@@ -653,6 +693,23 @@ module sdw_sched
       sched_ovf_op_valid = 1'b1;
       slide_ovf_ready    = 1'b1;
       owner_s0           = OwnSlide;
+    end else if (spill_valid) begin
+      sched_ovf_op_valid     = 1'b1;
+      sched_ovf_op           = '0;
+      sched_ovf_op.kind      = OvfInsert;
+      sched_ovf_op.book_side = spill_side;
+      sched_ovf_op.key       = spill_key;
+      sched_ovf_op.qty       = spill_qty;
+      sched_ovf_op.count     = spill_count;
+      owner_s0               = OwnHeld;
+    end else if (refill_ovf_valid) begin
+      sched_ovf_op_valid     = 1'b1;
+      sched_ovf_op           = '0;
+      sched_ovf_op.kind      = OvfFind;
+      sched_ovf_op.book_side = refill_ovf_side;
+      sched_ovf_op.key       = refill_ovf_key;
+      sched_ovf_op.limit     = {1'b0, {(KeyW - 1) {1'b1}}};
+      owner_s0               = OwnRefill;
     end else if (snap_sched_ovf_valid) begin
       sched_ovf_op_valid     = 1'b1;
       sched_ovf_op           = '0;
@@ -665,6 +722,8 @@ module sdw_sched
   end
 
   assign sched_snap_ovf_ready  = snap_sched_ovf_valid && (owner_s0 == OwnSnap);
+  assign refill_ovf_grant      = owner_s0 == OwnRefill;
+  assign spill_take            = owner_s0 == OwnHeld;
   assign sched_snap_ovf_valid  = ovf_sched_result.valid && (owner_s2 == OwnSnap);
   assign sched_snap_ovf_result = ovf_sched_result;
 
@@ -837,6 +896,27 @@ module sdw_sched
   logic        [NumBooks-1:0] book_parked;
   logic                       lost_valid;
   book_t                      lost_book;
+  logic                       slide_lost_valid;
+  book_t                      slide_lost_book;
+  logic                       held_lost_q;
+  book_t                      held_lost_book_q;
+
+  // A held write that finds the overflow store full is lost like a spilled
+  // level. It waits for a cycle without a slide loss.
+  assign lost_valid = slide_lost_valid || held_lost_q;
+  assign lost_book  = slide_lost_valid ? slide_lost_book : held_lost_book_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_lost_q      <= 1'b0;
+      held_lost_book_q <= '0;
+    end else if (ovf_result.valid && (owner_s2 == OwnHeld) && ovf_result.full) begin
+      held_lost_q      <= 1'b1;
+      held_lost_book_q <= ovf_result.book_side[BookSideW-1:1];
+    end else if (!slide_lost_valid) begin
+      held_lost_q <= 1'b0;
+    end
+  end
   logic                       park_valid;
   event_done_t                park_done;
   logic                       park_force;
@@ -1129,8 +1209,8 @@ module sdw_sched
       .slide_deep_clear_valid      (sched_deep_clear_valid),
       .slide_deep_clear_side       (sched_deep_clear_side),
       .slide_deep_clear_mask       (sched_deep_clear_mask),
-      .slide_sched_lost_valid      (lost_valid),
-      .slide_sched_lost_book       (lost_book),
+      .slide_sched_lost_valid      (slide_lost_valid),
+      .slide_sched_lost_book       (slide_lost_book),
       .slide_regs_slide            (sched_regs_slide),
       .slide_regs_slide_side       (sched_regs_slide_side)
   );
@@ -1146,12 +1226,10 @@ module sdw_sched
     end
   end
 
-  // A book whose ladder runs low while levels wait in the level store starts
-  // no event until the refill catches up, so that the events already in
-  // flight still find a level. A slide stops the refill of its side, and a
-  // drain through levels that come back from the overflow store can outrun
-  // it. Levels that may sit only in the overflow store do not count, because
-  // the refill cannot fetch them and the block would never end.
+  // A book whose ladder runs low while its side holds more levels starts no
+  // event until the refill catches up, so that the events already in flight
+  // still find a level. A slide stops the refill of its side, and a drain
+  // through levels that come back from the overflow store can outrun it.
   localparam int unsigned LadderLow = 4;
 
   logic [NumBookSides-1:0] side_low;
@@ -1160,8 +1238,7 @@ module sdw_sched
     for (int s = 0; s < NumBookSides; s++) begin
       side_low[s] = !ladder_sched_status[s].horizon_inf &&
                     (ladder_sched_status[s].count < ladder_count_t'(LadderLow)) &&
-                    (total_q[s] > (level_total_t'(ladder_sched_status[s].count) +
-                                   level_total_t'(ovf_levels_q[s])));
+                    (total_q[s] > level_total_t'(ladder_sched_status[s].count));
     end
     for (int b = 0; b < NumBooks; b++) begin
       ladder_low[b] = side_low[book_side(book_t'(b), SideBid)] ||

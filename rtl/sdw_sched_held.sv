@@ -22,6 +22,11 @@ module sdw_sched_held
     input logic [1:0] sched_held_direct_valid,
     input key_t [1:0] sched_held_direct_key,
 
+    // Overflow changes of the event in S+3 that find a held write
+    input  book_side_t       sched_held_probe_side,
+    input  key_t       [1:0] sched_held_probe_key,
+    output logic       [1:0] held_sched_probe_hit,
+
     // Clear of a book
     input logic  sched_held_clear_valid,
     input book_t sched_held_clear_book,
@@ -30,6 +35,7 @@ module sdw_sched_held
     input logic [NumBookSides-1:0] sched_held_anchor_valid,
     input key_t [NumBookSides-1:0] sched_held_anchor_key,
     input logic [NumBookSides-1:0] sched_held_anchor_moved,
+    input logic                    sched_held_enable,
 
     // Drain into the level store
     output logic       held_sched_drain_valid,
@@ -38,6 +44,14 @@ module sdw_sched_held
     output qty_t       held_sched_drain_qty,
     output count_t     held_sched_drain_count,
     input  logic       sched_held_drain_take,
+
+    // Drain into the overflow store
+    output logic       held_sched_spill_valid,
+    output book_side_t held_sched_spill_side,
+    output key_t       held_sched_spill_key,
+    output qty_t       held_sched_spill_qty,
+    output count_t     held_sched_spill_count,
+    input  logic       sched_held_spill_take,
 
     output logic [NumBookSides-1:0] held_sched_side_busy
 );
@@ -54,6 +68,7 @@ module sdw_sched_held
   logic        [Entries-1:0]              entry_valid_q;
   held_entry_t [Entries-1:0]              entry_q;
   logic        [Entries-1:0]              drainable_q;
+  logic        [Entries-1:0]              spillable_q;
   logic        [Entries-1:0]              droppable_q;
 
   // ---------------------------------------------------------------------------
@@ -62,6 +77,7 @@ module sdw_sched_held
   logic        [        1:0][Entries-1:0] write_hit;
   logic        [        1:0][Entries-1:0] direct_hit;
   logic        [Entries-1:0]              clear_hit;
+  logic        [        1:0][Entries-1:0] probe_hit;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
@@ -75,32 +91,56 @@ module sdw_sched_held
       end
       clear_hit[e] = entry_valid_q[e] && sched_held_clear_valid &&
                      (entry_q[e].side[BookSideW-1:1] == sched_held_clear_book);
+      for (int p = 0; p < 2; p++) begin
+        probe_hit[p][e] = entry_valid_q[e] && (entry_q[e].side == sched_held_probe_side) &&
+                          (entry_q[e].key == sched_held_probe_key[p]);
+      end
     end
+    for (int p = 0; p < 2; p++) held_sched_probe_hit[p] = |probe_hit[p];
   end
 
   // ---------------------------------------------------------------------------
   // Drain select
   // ---------------------------------------------------------------------------
-  // An entry touched by the event in S+4 waits, so its drain never lands
-  // after a newer write of the same level.
+  // An entry touched by the event in S+3 or S+4 waits, so its drain never
+  // lands after a newer write of the same level.
+  logic [Entries-1:0] entry_quiet;
   logic [Entries-1:0] drain_ready;
   logic               drain_found;
   logic [ EntryW-1:0] drain_index;
+  logic [Entries-1:0] spill_ready;
+  logic               spill_found;
+  logic [ EntryW-1:0] spill_index;
 
   always_comb begin
     drain_found = 1'b0;
     drain_index = '0;
+    spill_found = 1'b0;
+    spill_index = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      drain_ready[e] = entry_valid_q[e] && drainable_q[e] &&
+      entry_quiet[e] = entry_valid_q[e] && sched_held_enable &&
                        !sched_held_anchor_moved[entry_q[e].side] &&
                        !write_hit[0][e] && !write_hit[1][e] &&
-                       !direct_hit[0][e] && !direct_hit[1][e] && !clear_hit[e];
+                       !direct_hit[0][e] && !direct_hit[1][e] && !clear_hit[e] &&
+                       !probe_hit[0][e] && !probe_hit[1][e];
+      drain_ready[e] = entry_quiet[e] && drainable_q[e];
+      spill_ready[e] = entry_quiet[e] && spillable_q[e];
       if (drain_ready[e]) begin
         drain_found = 1'b1;
         drain_index = EntryW'(e);
       end
+      if (spill_ready[e]) begin
+        spill_found = 1'b1;
+        spill_index = EntryW'(e);
+      end
     end
   end
+
+  assign held_sched_spill_valid = spill_found;
+  assign held_sched_spill_side  = entry_q[spill_index].side;
+  assign held_sched_spill_key   = entry_q[spill_index].key;
+  assign held_sched_spill_qty   = entry_q[spill_index].qty;
+  assign held_sched_spill_count = entry_q[spill_index].count;
 
   assign held_sched_drain_valid = drain_found;
   assign held_sched_drain_side  = entry_q[drain_index].side;
@@ -154,6 +194,9 @@ module sdw_sched_held
       if (sched_held_drain_take && drain_found && (drain_index == EntryW'(e))) begin
         valid_next[e] = 1'b0;
       end
+      if (sched_held_spill_take && spill_found && (spill_index == EntryW'(e))) begin
+        valid_next[e] = 1'b0;
+      end
       for (int w = 0; w < 2; w++) begin
         if (write_hit[w][e] || (new_needed[w] && new_found[w] && (new_index[w] == EntryW'(e)))) begin
           valid_next[e] = 1'b1;
@@ -173,6 +216,7 @@ module sdw_sched_held
     if (!rst_n) begin
       entry_valid_q <= '0;
       drainable_q   <= '0;
+      spillable_q   <= '0;
       droppable_q   <= '0;
     end else begin
       entry_valid_q <= valid_next;
@@ -182,6 +226,12 @@ module sdw_sched_held
             load_data[e].key,
             sched_held_anchor_key[load_data[e].side]
         ) == LocDeep) && sched_held_anchor_valid[load_data[e].side];
+        // A second slide can leave the key deeper than the window
+        spillable_q[e] <= (locate(
+            sched_held_anchor_valid[load_data[e].side],
+            load_data[e].key,
+            sched_held_anchor_key[load_data[e].side]
+        ) == LocOvf) && (load_data[e].count != '0);
         droppable_q[e] <= (load_data[e].count == '0) && !sched_held_anchor_moved[load_data[e].side] &&
                           (!sched_held_anchor_valid[load_data[e].side] ||
                            (locate(

@@ -25,7 +25,9 @@ package sdw_sched_pkg;
     OwnEvent1 = 3'd2,  // second overflow change, issued in S+4
     OwnClear  = 3'd3,
     OwnSlide  = 3'd4,
-    OwnSnap   = 3'd5
+    OwnSnap   = 3'd5,
+    OwnHeld   = 3'd6,  // held write whose key lies beyond the window
+    OwnRefill = 3'd7
   } ovf_owner_e;
 
   // ---------------------------------------------------------------------------

@@ -20,6 +20,7 @@ module sdw_sched_refill
     input book_side_t    sched_refill_event_side_s3,
     input level_change_t sched_refill_change0_s3,
     input level_change_t sched_refill_change1_s3,
+    input logic          [1:0] sched_refill_ovf_s3,
     input logic          sched_refill_clear_valid_s3,
     input book_t         sched_refill_clear_book_s3,
 
@@ -29,6 +30,8 @@ module sdw_sched_refill
     input logic                          sched_refill_kill_valid,
     input book_side_t                    sched_refill_kill_side,
     input logic       [NumBookSides-1:0] sched_refill_ovf_levels,
+    input logic                          sched_refill_switch_valid,
+    input book_side_t                    sched_refill_switch_side,
 
     input ladder_status_t [NumBookSides-1:0] ladder_refill_status,
     input key_t           [NumBookSides-1:0] sched_refill_anchor_key,
@@ -44,6 +47,17 @@ module sdw_sched_refill
     input  logic       [     2:0] deep_refill_find_num_f3,
     input  logic                  deep_refill_find_exhausted_f3,
     input  key_t       [     3:0] deep_refill_find_keys_f3,
+
+    // Overflow search, in cycles that events and slides leave
+    output logic                  refill_ovf_find_valid,
+    output book_side_t            refill_ovf_find_side,
+    output key_t                  refill_ovf_find_key,
+    input  logic                  sched_refill_ovf_grant,
+    input  logic                  sched_refill_ovf_valid,
+    input  logic       [     1:0] sched_refill_ovf_num,
+    input  logic                  sched_refill_ovf_exhausted,
+    input  level_t                sched_refill_ovf_level0,
+    input  level_t                sched_refill_ovf_level1,
 
     // Level read
     output logic       refill_deep_read_valid,
@@ -73,6 +87,7 @@ module sdw_sched_refill
     book_side_t    side;
     level_change_t change0;
     level_change_t change1;
+    logic [1:0]    ovf;
   } pass_t;
 
   pass_t                                  live_pass;
@@ -81,6 +96,11 @@ module sdw_sched_refill
   logic       [NumContexts-1:0]           ctx_active;
   logic       [NumContexts-1:0]           ctx_searching;
   logic       [NumContexts-1:0]           ctx_formed;
+  logic       [NumContexts-1:0]           ctx_ovf_wait;
+  logic       [NumContexts-1:0]           ctx_ovf_want;
+  logic       [NumContexts-1:0]           ctx_ovf_tail;
+  logic       [NumContexts-1:0]           ctx_ovf_grant;
+  logic       [NumContexts-1:0]           ctx_ovf_return;
   book_side_t [NumContexts-1:0]           ctx_side;
   key_t       [NumContexts-1:0]           ctx_search;
   logic       [NumContexts-1:0]           ctx_pred_valid;
@@ -110,6 +130,7 @@ module sdw_sched_refill
   logic       [       CtxW-1:0]           issue_pred;
   key_t                                   issue_search;
   logic                                   pair_wanted;
+  logic                                   issue_ovf;
 
   // ---------------------------------------------------------------------------
   // Live event and last pass
@@ -118,7 +139,8 @@ module sdw_sched_refill
           valid: sched_refill_event_valid_s3 && sched_refill_event_commit_s3,
           side: sched_refill_event_side_s3,
           change0: sched_refill_change0_s3,
-          change1: sched_refill_change1_s3
+          change1: sched_refill_change1_s3,
+          ovf: sched_refill_ovf_s3
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -235,7 +257,8 @@ module sdw_sched_refill
     append_ctx   = '0;
     for (int i = NumContexts - 1; i >= 0; i--) begin
       // A refill that is ready waits for room, so it can follow a delete at once
-      ready[i] = ctx_active[i] && ctx_formed[i] && !pred_alive[i] && !head_dead[i] &&
+      ready[i] = ctx_active[i] && ctx_formed[i] && !ctx_ovf_wait[i] && !pred_alive[i] &&
+                 !head_dead[i] &&
                  (&ctx_ready[i]) &&
                  ((ladder_refill_status[ctx_side[i]].count < ladder_count_t'(LadderDepth)) ||
                   (ctx_entries[i] == '0));
@@ -280,11 +303,8 @@ module sdw_sched_refill
     if (ctx_known[append_ctx_q][0]) begin
       append_num = ctx_known[append_ctx_q][1] ? 2'd2 : 2'd1;
     end
-    // Levels deeper than the window are not searched, so a side that has
-    // some in the overflow store is never reported exhausted
     append_exhausted = ctx_exhausted[append_ctx_q] && !ctx_cap_valid[append_ctx_q] &&
-                       (ctx_entries[append_ctx_q] == 3'(append_num)) &&
-                       !sched_refill_ovf_levels[append_side];
+                       (ctx_entries[append_ctx_q] == 3'(append_num));
 
     refill_sched_op_valid = append_pending_q && ctx_active[append_ctx_q];
     refill_sched_op = '0;
@@ -387,10 +407,14 @@ module sdw_sched_refill
       chain_key[s] = chain_early[s] ? found_chain : ctx_end_key[tail_ctx[s]];
       side_chain[s]  = (side_active[s] != '0) && (side_active[s] < (CtxW + 1)'(MaxPerSide)) &&
                        (chain_early[s] ||
-                        (ctx_formed[tail_ctx[s]] && !ctx_exhausted[tail_ctx[s]] &&
+                        (ctx_formed[tail_ctx[s]] && !ctx_ovf_wait[tail_ctx[s]] &&
+                         !ctx_exhausted[tail_ctx[s]] &&
                          !ctx_cap_valid[tail_ctx[s]] &&
                          key_gt(ctx_end_key[tail_ctx[s]], ctx_search[tail_ctx[s]])));
+      // The anchor register takes a switch one cycle late, and a search against
+      // the old anchor misses the levels that the slide has just restored
       side_need[s]   = !ladder_refill_status[s].horizon_inf && !sched_refill_side_block[s] &&
+                       !(sched_refill_switch_valid && (sched_refill_switch_side == book_side_t'(s))) &&
                        ((side_active[s] == '0) || side_chain[s]);
       side_busy[s] = !side_need[s];
     end
@@ -421,7 +445,8 @@ module sdw_sched_refill
   assign issue_pred = tail_ctx[issue_side];
   assign issue_search     = issue_pred_valid ? chain_key[issue_side] :
                                                ladder_refill_status[issue_side].horizon;
-  assign pair_wanted      = pair_found &&
+  assign issue_ovf = issue_pred_valid && ctx_ovf_tail[issue_pred];
+  assign pair_wanted      = pair_found && !issue_ovf &&
                             ((side_active[issue_side] + (CtxW + 1)'(2)) <= (CtxW + 1)'(MaxPerSide));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -432,7 +457,7 @@ module sdw_sched_refill
     end
   end
 
-  assign refill_deep_find_valid_f0  = issue;
+  assign refill_deep_find_valid_f0  = issue && !issue_ovf;
   assign refill_deep_find_tag_f0    = free_ctx;
   assign refill_deep_find_side_f0   = issue_side;
   assign refill_deep_find_key_f0    = issue_search;
@@ -460,6 +485,45 @@ module sdw_sched_refill
                  !sched_refill_pause;
 
   // ---------------------------------------------------------------------------
+  // Overflow search
+  // ---------------------------------------------------------------------------
+  // One search at a time. Its result returns two cycles after the grant and
+  // belongs to the context granted, unless that context was reissued.
+  logic            ovf_found;
+  logic [CtxW-1:0] ovf_ctx;
+  logic            ovf_busy_q;
+  logic [CtxW-1:0] ovf_ctx_q;
+
+  always_comb begin
+    ovf_found = 1'b0;
+    ovf_ctx   = '0;
+    for (int i = NumContexts - 1; i >= 0; i--) begin
+      if (ctx_ovf_want[i]) begin
+        ovf_found = 1'b1;
+        ovf_ctx   = CtxW'(i);
+      end
+    end
+  end
+
+  assign refill_ovf_find_valid = ovf_found && !ovf_busy_q;
+  assign refill_ovf_find_side  = ctx_side[ovf_ctx];
+  assign refill_ovf_find_key   = ctx_search[ovf_ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_busy_q <= 1'b0;
+    end else if (sched_refill_ovf_grant) begin
+      ovf_busy_q <= 1'b1;
+    end else if (sched_refill_ovf_valid) begin
+      ovf_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_refill_ovf_grant) ovf_ctx_q <= ovf_ctx;
+  end
+
+  // ---------------------------------------------------------------------------
   // Context controls
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -476,6 +540,8 @@ module sdw_sched_refill
                              (ctx_side[i][BookSideW-1:1] == sched_refill_clear_book_s3)) ||
                             (sched_refill_kill_valid && (ctx_side[i] == sched_refill_kill_side));
       ctx_append[i] = refill_sched_op_valid && (append_ctx_q == CtxW'(i));
+      ctx_ovf_grant[i] = sched_refill_ovf_grant && (ovf_ctx == CtxW'(i));
+      ctx_ovf_return[i] = sched_refill_ovf_valid && ovf_busy_q && (ovf_ctx_q == CtxW'(i));
     end
   end
 
@@ -496,10 +562,12 @@ module sdw_sched_refill
         .refill_ctx_live_side          (live_pass.side),
         .refill_ctx_live_change0       (live_pass.change0),
         .refill_ctx_live_change1       (live_pass.change1),
+        .refill_ctx_live_ovf           (live_pass.ovf),
         .refill_ctx_last_valid         (last_pass_q.valid),
         .refill_ctx_last_side          (last_pass_q.side),
         .refill_ctx_last_change0       (last_pass_q.change0),
         .refill_ctx_last_change1       (last_pass_q.change1),
+        .refill_ctx_last_ovf           (last_pass_q.ovf),
         .refill_ctx_issue              (ctx_issue[i]),
         .refill_ctx_issue_side         (issue_side),
         .refill_ctx_issue_search       (issue_search),
@@ -507,17 +575,27 @@ module sdw_sched_refill
         .refill_ctx_issue_pred         (partner_of_issue ? free_ctx : issue_pred),
         .refill_ctx_issue_partner_valid(!partner_of_issue && pair_wanted),
         .refill_ctx_issue_partner      (pair_ctx),
+        .refill_ctx_issue_ovf          (issue_ovf),
         .refill_ctx_found_first        (ctx_found_first[i]),
         .refill_ctx_found_second       (ctx_found_second[i]),
         .refill_ctx_found_num          (found_num_q),
         .refill_ctx_found_exhausted    (found_exhausted_q),
         .refill_ctx_found_keys         (found_keys_q),
+        .refill_ctx_ovf_levels         (sched_refill_ovf_levels[ctx_side[i]]),
+        .refill_ctx_ovf_grant          (ctx_ovf_grant[i]),
+        .refill_ctx_ovf_return         (ctx_ovf_return[i]),
+        .refill_ctx_ovf_num            (sched_refill_ovf_num),
+        .refill_ctx_ovf_exhausted      (sched_refill_ovf_exhausted),
+        .refill_ctx_ovf_level0         (sched_refill_ovf_level0),
+        .refill_ctx_ovf_level1         (sched_refill_ovf_level1),
         .refill_ctx_read_issue         (ctx_read_issue[i]),
         .refill_ctx_read_return        (ctx_read_return[i]),
         .refill_ctx_read_key           (deep_refill_read_key_r1),
         .refill_ctx_read_qty           (deep_refill_read_qty_r1),
         .refill_ctx_read_count         (deep_refill_read_count_r1),
         .refill_ctx_kill               (ctx_kill[i]),
+        .refill_ctx_switch             (sched_refill_switch_valid &&
+                                        (ctx_side[i] == sched_refill_switch_side)),
         .refill_ctx_pred_alive         (pred_alive[i]),
         .refill_ctx_append             (ctx_append[i]),
         .refill_ctx_append_taken       (append_taken),
@@ -525,6 +603,9 @@ module sdw_sched_refill
         .ctx_refill_active             (ctx_active[i]),
         .ctx_refill_searching          (ctx_searching[i]),
         .ctx_refill_formed             (ctx_formed[i]),
+        .ctx_refill_ovf_wait           (ctx_ovf_wait[i]),
+        .ctx_refill_ovf_want           (ctx_ovf_want[i]),
+        .ctx_refill_ovf_tail           (ctx_ovf_tail[i]),
         .ctx_refill_side               (ctx_side[i]),
         .ctx_refill_search             (ctx_search[i]),
         .ctx_refill_pred_valid         (ctx_pred_valid[i]),

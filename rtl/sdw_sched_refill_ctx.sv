@@ -17,10 +17,12 @@ module sdw_sched_refill_ctx
     input book_side_t    refill_ctx_live_side,
     input level_change_t refill_ctx_live_change0,
     input level_change_t refill_ctx_live_change1,
+    input logic [1:0]    refill_ctx_live_ovf,
     input logic          refill_ctx_last_valid,
     input book_side_t    refill_ctx_last_side,
     input level_change_t refill_ctx_last_change0,
     input level_change_t refill_ctx_last_change1,
+    input logic [1:0]    refill_ctx_last_ovf,
 
     // New search
     input logic                  refill_ctx_issue,
@@ -30,6 +32,7 @@ module sdw_sched_refill_ctx
     input logic       [CtxW-1:0] refill_ctx_issue_pred,
     input logic                  refill_ctx_issue_partner_valid,
     input logic       [CtxW-1:0] refill_ctx_issue_partner,
+    input logic                  refill_ctx_issue_ovf,
 
     // Bitmap result
     input logic       refill_ctx_found_first,
@@ -37,6 +40,15 @@ module sdw_sched_refill_ctx
     input logic [2:0] refill_ctx_found_num,
     input logic       refill_ctx_found_exhausted,
     input key_t [3:0] refill_ctx_found_keys,
+    input logic       refill_ctx_ovf_levels,
+
+    // Overflow search
+    input logic        refill_ctx_ovf_grant,
+    input logic        refill_ctx_ovf_return,
+    input logic  [1:0] refill_ctx_ovf_num,
+    input logic        refill_ctx_ovf_exhausted,
+    input level_t      refill_ctx_ovf_level0,
+    input level_t      refill_ctx_ovf_level1,
 
     // Level reads
     input logic   refill_ctx_read_issue,
@@ -47,6 +59,7 @@ module sdw_sched_refill_ctx
 
     // Retire
     input logic       refill_ctx_kill,
+    input logic       refill_ctx_switch,
     input logic       refill_ctx_pred_alive,
     input logic       refill_ctx_append,
     input logic [1:0] refill_ctx_append_taken,
@@ -56,6 +69,9 @@ module sdw_sched_refill_ctx
     output logic                  ctx_refill_active,
     output logic                  ctx_refill_searching,
     output logic                  ctx_refill_formed,
+    output logic                  ctx_refill_ovf_wait,
+    output logic                  ctx_refill_ovf_want,
+    output logic                  ctx_refill_ovf_tail,
     output book_side_t            ctx_refill_side,
     output key_t                  ctx_refill_search,
     output logic                  ctx_refill_pred_valid,
@@ -84,6 +100,7 @@ module sdw_sched_refill_ctx
   typedef struct packed {
     logic   valid;
     key_t   key;
+    logic   ovf;
     logic   known;
     logic   issued;
     qty_t   qty;
@@ -110,6 +127,9 @@ module sdw_sched_refill_ctx
     key_t            end_key;
     logic            cap_valid;
     key_t            cap_key;
+    logic            ovf_wait;
+    logic            ovf_sent;
+    logic            ovf_tail;
     entry_list_t     entries;
   } context_t;
 
@@ -118,6 +138,7 @@ module sdw_sched_refill_ctx
     book_side_t    side;
     level_change_t change0;
     level_change_t change1;
+    logic [1:0]    ovf;
   } pass_t;
 
   context_t ctx_q;
@@ -132,13 +153,15 @@ module sdw_sched_refill_ctx
           valid: refill_ctx_live_valid,
           side: refill_ctx_live_side,
           change0: refill_ctx_live_change0,
-          change1: refill_ctx_live_change1
+          change1: refill_ctx_live_change1,
+          ovf: refill_ctx_live_ovf
       };
   assign last_pass = '{
           valid: refill_ctx_last_valid,
           side: refill_ctx_last_side,
           change0: refill_ctx_last_change0,
-          change1: refill_ctx_last_change1
+          change1: refill_ctx_last_change1,
+          ovf: refill_ctx_last_ovf
       };
 
   always_comb begin
@@ -212,7 +235,10 @@ module sdw_sched_refill_ctx
   endfunction
 
   // One level change of an event that passed while the context was live
-  function automatic context_t apply_change(input context_t ctx, input level_change_t change);
+  // A change sent to the overflow store before the overflow search is part of
+  // the search result, so a context waiting for that search leaves it alone.
+  function automatic context_t apply_change(input context_t ctx, input level_change_t change,
+                                            input logic ovf);
     context_t result;
     entry_t   entry;
     logic     hit;
@@ -220,7 +246,7 @@ module sdw_sched_refill_ctx
     result = ctx;
     hit    = 1'b0;
     index  = 0;
-    if (change.valid && key_gt(change.key, ctx.search)) begin
+    if (change.valid && key_gt(change.key, ctx.search) && !(ovf && ctx.ovf_wait)) begin
       for (int i = 0; i < Entries; i++) begin
         if (ctx.entries[i].valid && (ctx.entries[i].key == change.key)) begin
           hit   = 1'b1;
@@ -246,6 +272,7 @@ module sdw_sched_refill_ctx
         entry       = '0;
         entry.valid = 1'b1;
         entry.key   = change.key;
+        entry.ovf   = ovf;
         entry.known = 1'b1;
         entry.qty   = change.dqty[QtyW-1:0];
         entry.count = count_delta(change.dcount);
@@ -259,8 +286,19 @@ module sdw_sched_refill_ctx
     context_t result;
     result = ctx;
     if (pass.valid && (pass.side == ctx.side)) begin
-      result = apply_change(result, pass.change0);
-      result = apply_change(result, pass.change1);
+      result = apply_change(result, pass.change0, pass.ovf[0]);
+      result = apply_change(result, pass.change1, pass.ovf[1]);
+    end
+    return result;
+  endfunction
+
+  // Overflow changes of the pass between the overflow search and its result
+  function automatic context_t apply_ovf_pass(input context_t ctx, input pass_t pass);
+    context_t result;
+    result = ctx;
+    if (pass.valid && (pass.side == ctx.side)) begin
+      if (pass.ovf[0]) result = apply_change(result, pass.change0, 1'b1);
+      if (pass.ovf[1]) result = apply_change(result, pass.change1, 1'b1);
     end
     return result;
   endfunction
@@ -307,11 +345,12 @@ module sdw_sched_refill_ctx
     formed.exhausted = refill_ctx_found_exhausted && (int'(refill_ctx_found_num) <= first + 2);
     formed.end_key   = (count == 2) ? refill_ctx_found_keys[first+1] :
                        (count == 1) ? refill_ctx_found_keys[first] : formed.search;
+    formed.ovf_wait = formed.exhausted && refill_ctx_ovf_levels;
     formed.entries = '0;
     result = formed;
     for (int i = 0; i < Entries; i++) begin
       entry = ctx.entries[i];
-      if (entry.valid && entry.known && (entry.count != '0) &&
+      if (entry.valid && entry.known && (entry.count != '0) && !(entry.ovf && formed.ovf_wait) &&
           !((count != 0) && (entry.key == refill_ctx_found_keys[first])) &&
           !((count == 2) && (entry.key == refill_ctx_found_keys[first+1])) &&
           in_region(
@@ -329,6 +368,34 @@ module sdw_sched_refill_ctx
         result = insert_entry(result, entry);
       end
     end
+    return result;
+  endfunction
+
+  // The overflow search continues an exhausted window search. Its levels lie
+  // beyond every level of the window, and the pass between the search and
+  // its result is applied here when it is the last pass.
+  function automatic context_t merge_overflow(input context_t ctx, input logic last_between);
+    context_t result;
+    entry_t   entry;
+    result           = ctx;
+    result.ovf_wait  = 1'b0;
+    result.ovf_sent  = 1'b0;
+    result.ovf_tail  = (refill_ctx_ovf_num == 2'd2) && !refill_ctx_ovf_exhausted;
+    result.exhausted = refill_ctx_ovf_exhausted || (refill_ctx_ovf_num != 2'd2);
+    result.end_key   = refill_ctx_ovf_level1.key;
+    for (int f = 0; f < 2; f++) begin
+      entry       = '0;
+      entry.valid = 1'b1;
+      entry.ovf   = 1'b1;
+      entry.known = 1'b1;
+      entry.key   = (f == 0) ? refill_ctx_ovf_level0.key : refill_ctx_ovf_level1.key;
+      entry.qty   = (f == 0) ? refill_ctx_ovf_level0.qty : refill_ctx_ovf_level1.qty;
+      entry.count = (f == 0) ? refill_ctx_ovf_level0.count : refill_ctx_ovf_level1.count;
+      if ((int'(refill_ctx_ovf_num) > f) && in_region(result, entry.key)) begin
+        result = insert_entry(result, entry);
+      end
+    end
+    if (last_between) result = apply_ovf_pass(result, last_pass);
     return result;
   endfunction
 
@@ -379,6 +446,13 @@ module sdw_sched_refill_ctx
     issue_ctx.pred          = refill_ctx_issue_pred;
     issue_ctx.partner_valid = refill_ctx_issue_partner_valid;
     issue_ctx.partner       = refill_ctx_issue_partner;
+    // A search that follows an overflow level skips the window
+    if (refill_ctx_issue_ovf) begin
+      issue_ctx.searching = 1'b0;
+      issue_ctx.formed    = 1'b1;
+      issue_ctx.exhausted = 1'b1;
+      issue_ctx.ovf_wait  = 1'b1;
+    end
     // The pass just before the search is already past the bitmap read
     issue_ctx               = apply_pass(issue_ctx, last_pass);
   end
@@ -425,6 +499,12 @@ module sdw_sched_refill_ctx
       end
     end
 
+    // Overflow search
+    if (refill_ctx_ovf_grant) ctx_next.ovf_sent = 1'b1;
+    if (refill_ctx_ovf_return && ctx_q.active && ctx_q.ovf_sent) begin
+      ctx_next = merge_overflow(ctx_next, !refill_ctx_phase_odd);
+    end
+
     // Live event
     if (refill_ctx_phase_odd && ctx_q.active) begin
       for (int e = 0; e < Entries; e++) begin
@@ -435,6 +515,9 @@ module sdw_sched_refill_ctx
 
     // Retire and kill
     if (refill_ctx_kill) ctx_next.active = 1'b0;
+    if (refill_ctx_switch && (ctx_q.searching || ctx_q.ovf_wait || ctx_q.ovf_tail)) begin
+      ctx_next.active = 1'b0;
+    end
     if (refill_ctx_append) begin
       ctx_next =
           advance_context(ctx_next, int'(refill_ctx_append_taken), refill_ctx_append_accepted);
@@ -469,6 +552,9 @@ module sdw_sched_refill_ctx
     ctx_refill_active        = ctx_q.active;
     ctx_refill_searching     = ctx_q.searching;
     ctx_refill_formed        = ctx_q.formed;
+    ctx_refill_ovf_wait      = ctx_q.ovf_wait;
+    ctx_refill_ovf_want      = ctx_q.active && ctx_q.ovf_wait && !ctx_q.ovf_sent;
+    ctx_refill_ovf_tail      = ctx_q.ovf_tail;
     ctx_refill_side          = ctx_q.side;
     ctx_refill_search        = ctx_q.search;
     ctx_refill_pred_valid    = ctx_q.pred_valid;

@@ -15,6 +15,7 @@ rtl/sdw_ladder.sv
 rtl/sva/sdw_ladder_sva.sv
 rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_sched_sva.sv
+rtl/sva/sdw_sched_held_sva.sv
 rtl/sva/sdw_deep_sva.sv
 dv/unit/levelpipe/levelpipe_model.sv
 dv/unit/levelpipe/tb_levelpipe.sv

@@ -61,6 +61,21 @@ package levelpipe_model_pkg;
       return result;
     endfunction
 
+    // The first n levels of a side in price order, wherever they are stored.
+    // The ladder must hold exactly these once its refills have settled.
+    function void best_levels(int bs, int n, ref level_t list[$]);
+      key_index_t index;
+      level_t     level;
+      list.delete();
+      if (levels[bs].first(index) == 0) return;
+      do begin
+        level.key   = key_t'(index_key(index));
+        level.qty   = qty_t'(levels[bs][index].qty);
+        level.count = count_t'(levels[bs][index].count);
+        list.push_back(level);
+      end while ((list.size() < n) && (levels[bs].next(index) != 0));
+    endfunction
+
     // One event in acceptance order; returns the expected done bundle
     function event_done_t apply(level_event_t event_in);
       event_done_t  done;

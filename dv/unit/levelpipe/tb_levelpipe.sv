@@ -1060,6 +1060,7 @@ module tb_levelpipe;
   end
 
   `include "dv/unit/levelpipe/levelpipe_find_cases.svh"
+  `include "dv/unit/levelpipe/levelpipe_ovf_cases.svh"
 
   initial begin
     int seed;
@@ -1083,6 +1084,7 @@ module tb_levelpipe;
     test_wrap_second();
     test_slide_walk(10, 1, 1500);
     test_slide_walk(11, 0, 5000);
+    ovf_cases();
     test_deep_churn(4000);
     test_horizon_churn(8, 0, 20000);
     test_horizon_churn(9, 1, 20000);
@@ -1111,6 +1113,7 @@ module tb_levelpipe;
       $display("ERROR: the overflow store filled, which the model does not follow");
     end
     coverage_report();
+    ovf_report();
     $display("levelpipe: %0d passed, %0d failed", passed, failed);
     $finish;
   end
