@@ -534,37 +534,37 @@ module sdw_sched
   logic [NumBookSides-1:0] drain_recent;
 
   sdw_sched_held u_held (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .sched_held_write_valid ({valid_s4 && held1_s4, valid_s4 && held0_s4}),
-      .sched_held_write_side  (side_bs_s4),
-      .sched_held_write_key   ({change1_s4.key, change0_s4.key}),
-      .sched_held_write_qty   ({result_s4.change1.qty, result_s4.change0.qty}),
-      .sched_held_write_count ({result_s4.change1.count, result_s4.change0.count}),
+      .clk(clk),
+      .rst_n(rst_n),
+      .sched_held_write_valid({valid_s4 && held1_s4, valid_s4 && held0_s4}),
+      .sched_held_write_side(side_bs_s4),
+      .sched_held_write_key({change1_s4.key, change0_s4.key}),
+      .sched_held_write_qty({result_s4.change1.qty, result_s4.change0.qty}),
+      .sched_held_write_count({result_s4.change1.count, result_s4.change0.count}),
       .sched_held_direct_valid({valid_s4 && deep1_s4, valid_s4 && deep0_s4}),
-      .sched_held_direct_key  ({change1_s4.key, change0_s4.key}),
-      .sched_held_probe_side  (event_side_s3),
-      .sched_held_probe_key   ({ordtab_sched_event_s3.change1.key, ordtab_sched_event_s3.change0.key}),
-      .held_sched_probe_hit   (held_probe_hit_s3),
-      .sched_held_clear_valid (valid_s4 && clear_s4),
-      .sched_held_clear_book  (ev_s4.book),
+      .sched_held_direct_key({change1_s4.key, change0_s4.key}),
+      .sched_held_probe_side(event_side_s3),
+      .sched_held_probe_key({ordtab_sched_event_s3.change1.key, ordtab_sched_event_s3.change0.key}),
+      .held_sched_probe_hit(held_probe_hit_s3),
+      .sched_held_clear_valid(valid_s4 && clear_s4),
+      .sched_held_clear_book(ev_s4.book),
       .sched_held_anchor_valid(anchor_valid_q),
-      .sched_held_anchor_key  (anchor_key_q),
+      .sched_held_anchor_key(anchor_key_q),
       .sched_held_anchor_moved(anchor_moved_q),
-      .sched_held_enable      (drain_enable),
-      .held_sched_drain_valid (drain_valid),
-      .held_sched_drain_side  (drain_side),
-      .held_sched_drain_key   (drain_key),
-      .held_sched_drain_qty   (drain_qty),
-      .held_sched_drain_count (drain_count),
-      .sched_held_drain_take  (drain_take),
-      .held_sched_spill_valid (spill_valid),
-      .held_sched_spill_side  (spill_side),
-      .held_sched_spill_key   (spill_key),
-      .held_sched_spill_qty   (spill_qty),
-      .held_sched_spill_count (spill_count),
-      .sched_held_spill_take  (spill_take),
-      .held_sched_side_busy   (held_busy)
+      .sched_held_enable(drain_enable),
+      .held_sched_drain_valid(drain_valid),
+      .held_sched_drain_side(drain_side),
+      .held_sched_drain_key(drain_key),
+      .held_sched_drain_qty(drain_qty),
+      .held_sched_drain_count(drain_count),
+      .sched_held_drain_take(drain_take),
+      .held_sched_spill_valid(spill_valid),
+      .held_sched_spill_side(spill_side),
+      .held_sched_spill_key(spill_key),
+      .held_sched_spill_qty(spill_qty),
+      .held_sched_spill_count(spill_count),
+      .sched_held_spill_take(spill_take),
+      .held_sched_side_busy(held_busy)
   );
 
   always_comb begin
@@ -892,14 +892,14 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Record output and parking
   // ---------------------------------------------------------------------------
-  logic        [NumBooks-1:0] book_hold;
-  logic        [NumBooks-1:0] book_parked;
-  logic                       lost_valid;
-  book_t                      lost_book;
-  logic                       slide_lost_valid;
-  book_t                      slide_lost_book;
-  logic                       held_lost_q;
-  book_t                      held_lost_book_q;
+  logic  [NumBooks-1:0] book_hold;
+  logic  [NumBooks-1:0] book_parked;
+  logic                 lost_valid;
+  book_t                lost_book;
+  logic                 slide_lost_valid;
+  book_t                slide_lost_book;
+  logic                 held_lost_q;
+  book_t                held_lost_book_q;
 
   // A held write that finds the overflow store full is lost like a spilled
   // level. It waits for a cycle without a slide loss.
@@ -917,9 +917,9 @@ module sdw_sched
       held_lost_q <= 1'b0;
     end
   end
-  logic                       park_valid;
-  event_done_t                park_done;
-  logic                       park_force;
+  logic        park_valid;
+  event_done_t park_done;
+  logic        park_force;
 
   assign park_valid = valid_s6 || (valid_s5 && !late_s5);
   assign park_done  = valid_s6 ? done_fill_s6 : done_fill_s5;

@@ -13,16 +13,16 @@ module sdw_sched_refill_ctx
     input logic refill_ctx_phase_odd,
 
     // Passes
-    input logic          refill_ctx_live_valid,
-    input book_side_t    refill_ctx_live_side,
-    input level_change_t refill_ctx_live_change0,
-    input level_change_t refill_ctx_live_change1,
-    input logic [1:0]    refill_ctx_live_ovf,
-    input logic          refill_ctx_last_valid,
-    input book_side_t    refill_ctx_last_side,
-    input level_change_t refill_ctx_last_change0,
-    input level_change_t refill_ctx_last_change1,
-    input logic [1:0]    refill_ctx_last_ovf,
+    input logic                refill_ctx_live_valid,
+    input book_side_t          refill_ctx_live_side,
+    input level_change_t       refill_ctx_live_change0,
+    input level_change_t       refill_ctx_live_change1,
+    input logic          [1:0] refill_ctx_live_ovf,
+    input logic                refill_ctx_last_valid,
+    input book_side_t          refill_ctx_last_side,
+    input level_change_t       refill_ctx_last_change0,
+    input level_change_t       refill_ctx_last_change1,
+    input logic          [1:0] refill_ctx_last_ovf,
 
     // New search
     input logic                  refill_ctx_issue,
@@ -43,12 +43,12 @@ module sdw_sched_refill_ctx
     input logic       refill_ctx_ovf_levels,
 
     // Overflow search
-    input logic        refill_ctx_ovf_grant,
-    input logic        refill_ctx_ovf_return,
-    input logic  [1:0] refill_ctx_ovf_num,
-    input logic        refill_ctx_ovf_exhausted,
-    input level_t      refill_ctx_ovf_level0,
-    input level_t      refill_ctx_ovf_level1,
+    input logic         refill_ctx_ovf_grant,
+    input logic         refill_ctx_ovf_return,
+    input logic   [1:0] refill_ctx_ovf_num,
+    input logic         refill_ctx_ovf_exhausted,
+    input level_t       refill_ctx_ovf_level0,
+    input level_t       refill_ctx_ovf_level1,
 
     // Level reads
     input logic   refill_ctx_read_issue,
@@ -454,7 +454,7 @@ module sdw_sched_refill_ctx
       issue_ctx.ovf_wait  = 1'b1;
     end
     // The pass just before the search is already past the bitmap read
-    issue_ctx               = apply_pass(issue_ctx, last_pass);
+    issue_ctx = apply_pass(issue_ctx, last_pass);
   end
 
   always_comb begin
