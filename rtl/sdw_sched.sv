@@ -187,6 +187,7 @@ module sdw_sched
   ladder_op_t                    refill_op;
   logic                          refill_pause;
   logic       [NumBookSides-1:0] side_moving;
+  logic       [NumBookSides-1:0] side_moving_q;
   logic                          refill_kill_valid;
   book_side_t                    refill_kill_side;
   logic                          refill_find_valid;
@@ -238,7 +239,7 @@ module sdw_sched
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
-      .sched_refill_side_block      (side_moving),
+      .sched_refill_side_block      (side_moving | side_moving_q),
       .sched_refill_kill_valid      (refill_kill_valid),
       .sched_refill_kill_side       (refill_kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
@@ -1216,7 +1217,18 @@ module sdw_sched
   );
 
   // Held writes wait while the engine moves levels
-  assign drain_enable         = !(|side_moving);
+  assign drain_enable = !(|side_moving);
+
+  // The anchor register takes the engine's switch one cycle after the engine
+  // ends, and a search against the old anchor would miss the levels that the
+  // slide has just restored, so the side searches again one cycle later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_moving_q <= '0;
+    end else begin
+      side_moving_q <= side_moving;
+    end
+  end
   assign sched_snap_side_busy = slide_busy | held_busy;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

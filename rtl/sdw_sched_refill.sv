@@ -411,10 +411,7 @@ module sdw_sched_refill
                          !ctx_exhausted[tail_ctx[s]] &&
                          !ctx_cap_valid[tail_ctx[s]] &&
                          key_gt(ctx_end_key[tail_ctx[s]], ctx_search[tail_ctx[s]])));
-      // The anchor register takes a switch one cycle late, and a search against
-      // the old anchor misses the levels that the slide has just restored
       side_need[s]   = !ladder_refill_status[s].horizon_inf && !sched_refill_side_block[s] &&
-                       !(sched_refill_switch_valid && (sched_refill_switch_side == book_side_t'(s))) &&
                        ((side_active[s] == '0) || side_chain[s]);
       side_busy[s] = !side_need[s];
     end

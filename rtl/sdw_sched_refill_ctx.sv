@@ -515,9 +515,7 @@ module sdw_sched_refill_ctx
 
     // Retire and kill
     if (refill_ctx_kill) ctx_next.active = 1'b0;
-    if (refill_ctx_switch && (ctx_q.searching || ctx_q.ovf_wait || ctx_q.ovf_tail)) begin
-      ctx_next.active = 1'b0;
-    end
+    if (refill_ctx_switch && (ctx_q.ovf_wait || ctx_q.ovf_tail)) ctx_next.active = 1'b0;
     if (refill_ctx_append) begin
       ctx_next =
           advance_context(ctx_next, int'(refill_ctx_append_taken), refill_ctx_append_accepted);
