@@ -115,7 +115,10 @@ applied to the found levels, either from the pass in the cycle after an
 even-cycle grant or by the pass in the cycle of the result. A context that
 continues from an overflow level searches the overflow store at once, without
 a window search. A context waiting for an overflow search, or ending on an
-overflow level, is cancelled when its side's anchor switches. The append of an
+overflow level, is cancelled when its side's anchor switches. A side starts
+no search in the cycle after the move engine ends, because the anchor register
+takes the engine's switch only then and a search against the old anchor would
+miss the levels that the slide has just restored. The append of an
 exhausted overflow search makes the horizon infinite, so the ladder always
 holds the best 34 levels of both stores once its refills have settled.
 
