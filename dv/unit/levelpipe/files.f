@@ -20,6 +20,7 @@ rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_sched_slide_sva.sv
 rtl/sva/sdw_move_ctx_sva.sv
 rtl/sva/sdw_move_sva.sv
+rtl/sva/sdw_sched_held_sva.sv
 rtl/sva/sdw_deep_sva.sv
 dv/unit/levelpipe/levelpipe_model.sv
 dv/unit/levelpipe/tb_levelpipe.sv
