@@ -85,12 +85,25 @@ The rules below bind every user of the ladder.
 Level Store and Refill
 ======================
 
-The level store keeps quantity and count for every slot of every window in one
-1R1W RAM. The leaf bitmap is held twice, so find-next can read two words in
-one cycle, and the summary bitmap is in flops. A change that the ladder applied
-is written without a read. A change below the ladder is read in *S* + 4 (the
-second change of a modify in *S* + 5) and written back with forwarding of the
-writes in flight.
+The level store keeps quantity and count for every slot of every window. It is
+split into two 1R1W banks of 65,536 words by bit 0 of the key, which together
+hold the same bits as one store. The leaf bitmap is held twice, so find-next
+can read two words in one cycle, and the summary bitmap is in flops. A change
+that the ladder applied is written without a read. A change below the ladder
+is read in *S* + 4 (the second change of a modify in *S* + 5) and written back
+with forwarding of the writes in flight. Every write goes to the bank of its
+key, and at most one write is made per cycle.
+
+An event reads at most one bank per cycle. The bank it leaves serves one
+read of a refill, a slide or a snapshot step in the same cycle, so a stream
+of events that each read a level below the ladder cannot hold off refill
+reads. Each refill context offers its first unread level of each bank. The
+refill read goes to the first unread level of the head context, as before,
+unless an event reads that level's bank in the same cycle, and then to the
+best unread level of the other bank. A slide or snapshot read whose bank is
+taken waits. A second read port only for refills would have doubled the
+store, which is the largest array of the block, while the two banks take the
+same 1,024 macro tiles as one.
 
 Find-next returns up to four occupied keys after a start key, which fill two
 refills at once. Up to eight refill contexts are in flight, at most four per

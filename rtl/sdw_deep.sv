@@ -58,6 +58,7 @@ module sdw_deep
     input  key_t       sched_deep_read_key,
     input  logic       sched_deep_read_forward,
     output logic       deep_sched_read_grant,
+    output bank_mask_t deep_sched_read_bank_busy,
     output logic       deep_sched_read_valid_r1,
     output book_side_t deep_sched_read_side_r1,
     output key_t       deep_sched_read_key_r1,
@@ -87,35 +88,50 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   // RAMs
   // ---------------------------------------------------------------------------
-  logic         level_re;
-  level_addr_t  level_raddr;
-  store_level_t level_rdata;
-  logic         level_we;
-  level_addr_t  level_waddr;
-  store_level_t level_wdata;
+  // The level store is split into two banks by key bit 0, so a refill read of
+  // the bank that an event read leaves goes ahead in the same cycle.
+  localparam int unsigned BankAddrW = LevelAddrW - 1;
 
-  logic         leaf0_re;
-  leaf_addr_t   leaf0_raddr;
-  leaf_bits_t   leaf0_rdata;
-  logic         leaf1_re;
-  leaf_addr_t   leaf1_raddr;
-  leaf_bits_t   leaf1_rdata;
-  logic         leaf_we;
-  leaf_addr_t   leaf_waddr;
-  leaf_bits_t   leaf_wdata;
+  typedef logic [BankAddrW-1:0] bank_addr_t;
 
-  sdw_ram_1r1w #(
-      .DEPTH(NumBookSides * WindowKeys),
-      .WIDTH(StoreW)
-  ) u_level (
-      .clk  (clk),
-      .re   (level_re),
-      .raddr(level_raddr),
-      .rdata(level_rdata),
-      .we   (level_we),
-      .waddr(level_waddr),
-      .wdata(level_wdata)
-  );
+  logic         [LevelBanks-1:0] bank_re;
+  bank_addr_t   [LevelBanks-1:0] bank_raddr;
+  store_level_t [LevelBanks-1:0] bank_rdata;
+  logic         [LevelBanks-1:0] bank_we;
+  bank_addr_t                    bank_waddr;
+
+  logic                          level_we;
+  level_addr_t                   level_waddr;
+  store_level_t                  level_wdata;
+
+  logic                          leaf0_re;
+  leaf_addr_t                    leaf0_raddr;
+  leaf_bits_t                    leaf0_rdata;
+  logic                          leaf1_re;
+  leaf_addr_t                    leaf1_raddr;
+  leaf_bits_t                    leaf1_rdata;
+  logic                          leaf_we;
+  leaf_addr_t                    leaf_waddr;
+  leaf_bits_t                    leaf_wdata;
+
+  assign bank_waddr = {level_waddr[LevelAddrW-1:SlotW], level_waddr[SlotW-1:1]};
+
+  for (genvar bank = 0; bank < LevelBanks; bank++) begin : g_level
+    assign bank_we[bank] = level_we && (level_waddr[0] == bank[0]);
+
+    sdw_ram_1r1w #(
+        .DEPTH(NumBookSides * WindowKeys / LevelBanks),
+        .WIDTH(StoreW)
+    ) u_level (
+        .clk  (clk),
+        .re   (bank_re[bank]),
+        .raddr(bank_raddr[bank]),
+        .rdata(bank_rdata[bank]),
+        .we   (bank_we[bank]),
+        .waddr(bank_waddr),
+        .wdata(level_wdata)
+    );
+  end
 
   // Two replicas written together give two leaf reads per cycle
   sdw_ram_1r1w #(
@@ -300,22 +316,36 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   // Slot reads come in even cycles and find-next reads in odd cycles, so the
   // two never meet on a leaf replica.
-  logic a_level_read_s4;
-  logic b_level_read_s5;
-  logic refill_read;
+  logic                        a_level_read_s4;
+  logic                        b_level_read_s5;
+  logic                        event_read;
+  book_side_t                  event_read_side;
+  slot_t                       event_read_slot;
+  logic                        refill_read;
+  logic       [LevelBanks-1:0] event_bank;
 
   assign a_level_read_s4 = sched_deep_a_valid_s4 && !sched_deep_a_clear_s4 && sched_deep_a_store_s4;
   assign b_level_read_s5 = b_valid_s5 && b_store_s5;
-  assign deep_sched_read_grant = !a_level_read_s4 && !b_level_read_s5;
+  assign event_read = a_level_read_s4 || b_level_read_s5;
+  assign event_read_side = a_level_read_s4 ? sched_deep_a_side_s4 : b_side_s5;
+  assign event_read_slot = a_level_read_s4 ? sched_deep_a_change_s4.key[SlotW-1:0] :
+                                             b_change_s5.key[SlotW-1:0];
+
+  always_comb begin
+    for (int bank = 0; bank < LevelBanks; bank++) begin
+      event_bank[bank] = event_read && (event_read_slot[0] == bank[0]);
+    end
+  end
+
+  assign deep_sched_read_bank_busy = event_bank;
+  assign deep_sched_read_grant = !event_bank[sched_deep_read_key[0]];
   assign refill_read = sched_deep_read_valid && deep_sched_read_grant;
 
   always_comb begin
-    level_re    = a_level_read_s4 || b_level_read_s5 || refill_read;
-    level_raddr = {sched_deep_read_side, sched_deep_read_key[SlotW-1:0]};
-    if (a_level_read_s4) begin
-      level_raddr = {sched_deep_a_side_s4, sched_deep_a_change_s4.key[SlotW-1:0]};
-    end else if (b_level_read_s5) begin
-      level_raddr = {b_side_s5, b_change_s5.key[SlotW-1:0]};
+    for (int bank = 0; bank < LevelBanks; bank++) begin
+      bank_re[bank] = event_bank[bank] || (refill_read && (sched_deep_read_key[0] == bank[0]));
+      bank_raddr[bank] = event_bank[bank] ? {event_read_side, event_read_slot[SlotW-1:1]} :
+                                            {sched_deep_read_side, sched_deep_read_key[SlotW-1:1]};
     end
 
     leaf0_re = find_leaf_read_f1 || (sched_deep_a_valid_s4 && !sched_deep_a_clear_s4);
@@ -352,10 +382,15 @@ module sdw_deep
   assign read_addr_r1 = {deep_sched_read_side_r1, deep_sched_read_key_r1[SlotW-1:0]};
 
   always_comb begin
-    read_level_r1 = level_rdata;
+    read_level_r1 = bank_rdata[deep_sched_read_key_r1[0]];
     if (read_forward_r1) begin
-      read_level_r1 = forward_level(read_addr_r1, level_rdata, last_valid_q, last_level_addr_q,
-                                    last_level_data_q);
+      read_level_r1 = forward_level(
+        read_addr_r1,
+        bank_rdata[deep_sched_read_key_r1[0]],
+        last_valid_q,
+        last_level_addr_q,
+        last_level_data_q
+      );
     end
   end
 
@@ -420,7 +455,11 @@ module sdw_deep
       ),
       summary_q[a_side_s5][a_change_s5.key[SlotW-1:LeafBitW]],
       forward_level(
-          a_level_addr_s5, level_rdata, last_valid_q, last_level_addr_q, last_level_data_q
+          a_level_addr_s5,
+          bank_rdata[a_change_s5.key[0]],
+          last_valid_q,
+          last_level_addr_q,
+          last_level_data_q
       ),
       a_change_s5,
       a_store_s5,
@@ -433,7 +472,11 @@ module sdw_deep
       ),
       summary_q[b_side_s6][b_change_s6.key[SlotW-1:LeafBitW]],
       forward_level(
-          b_level_addr_s6, level_rdata, last_valid_q, last_level_addr_q, last_level_data_q
+          b_level_addr_s6,
+          bank_rdata[b_change_s6.key[0]],
+          last_valid_q,
+          last_level_addr_q,
+          last_level_data_q
       ),
       b_change_s6,
       b_store_s6,

@@ -27,6 +27,7 @@ package sdw_pkg;
   localparam int unsigned LeafBitW       = 6;
   localparam int unsigned LeafWords      = WindowKeys / LeafBits;
   localparam int unsigned LeafWordW      = SlotW - LeafBitW;
+  localparam int unsigned LevelBanks     = 2;
   localparam int unsigned GuardLow       = 256;
   localparam int unsigned GuardHigh      = 511;
   localparam int unsigned AnchorOffset   = 320;
@@ -74,6 +75,7 @@ package sdw_pkg;
   typedef logic [LeafBits-1:0]   leaf_bits_t;
   typedef logic [OrdSetW-1:0]    ord_set_t;
   typedef logic [LadderCountW-1:0] ladder_count_t;
+  typedef logic [LevelBanks-1:0] bank_mask_t;
 
   // ---------------------------------------------------------------------------
   // Encodings

@@ -51,6 +51,7 @@ module sdw_sched_refill
     output key_t       refill_deep_read_key,
     output logic       refill_deep_read_forward,
     input  logic       deep_refill_read_grant,
+    input  bank_mask_t deep_refill_read_bank_busy,
     input  logic       deep_refill_read_valid_r1,
     input  book_side_t deep_refill_read_side_r1,
     input  key_t       deep_refill_read_key_r1,
@@ -187,37 +188,63 @@ module sdw_sched_refill
   // ---------------------------------------------------------------------------
   // Level read issue
   // ---------------------------------------------------------------------------
-  logic            read_found;
-  logic [CtxW-1:0] read_ctx;
-  logic            read_issue;
-  logic [CtxW-1:0] read_ctx_q;
+  bank_mask_t [NumContexts-1:0]                 ctx_bank_unread_valid;
+  key_t       [NumContexts-1:0][LevelBanks-1:0] ctx_bank_unread_key;
+
+  logic                                         read_found;
+  logic       [       CtxW-1:0]                 read_ctx;
+  logic                                         read_issue;
+  logic       [       CtxW-1:0]                 read_ctx_q;
+  bank_mask_t                                   bank_read_found;
+  logic       [ LevelBanks-1:0][      CtxW-1:0] bank_read_ctx;
+  logic                                         first_bank;
+  logic                                         use_other;
+  logic       [       CtxW-1:0]                 read_pick_ctx;
+  logic                                         read_pick_bank;
 
   // Heads read first, so the next append is never stuck behind a refill
   // fetched ahead
   always_comb begin
-    read_found = 1'b0;
-    read_ctx   = '0;
+    read_found      = 1'b0;
+    read_ctx        = '0;
+    bank_read_found = '0;
+    bank_read_ctx   = '0;
     for (int pass = 1; pass >= 0; pass--) begin
       for (int i = NumContexts - 1; i >= 0; i--) begin
-        if (ctx_unread_valid[i] && ((pass == 0) ? !pred_alive[i] : 1'b1)) begin
-          read_found = 1'b1;
-          read_ctx   = CtxW'(i);
+        if ((pass == 0) ? !pred_alive[i] : 1'b1) begin
+          if (ctx_unread_valid[i]) begin
+            read_found = 1'b1;
+            read_ctx   = CtxW'(i);
+          end
+          for (int bank = 0; bank < LevelBanks; bank++) begin
+            if (ctx_bank_unread_valid[i][bank]) begin
+              bank_read_found[bank] = 1'b1;
+              bank_read_ctx[bank]   = CtxW'(i);
+            end
+          end
         end
       end
     end
   end
 
-  assign refill_deep_read_valid   = read_found;
-  assign refill_deep_read_side    = ctx_side[read_ctx];
-  assign refill_deep_read_key     = ctx_unread_key[read_ctx];
+  // A read whose store bank an event read takes in this cycle gives way to
+  // the best unread level of the other bank
+  assign first_bank = ctx_unread_key[read_ctx][0];
+  assign use_other = deep_refill_read_bank_busy[first_bank] && bank_read_found[!first_bank];
+  assign read_pick_bank = use_other ? !first_bank : first_bank;
+  assign read_pick_ctx = use_other ? bank_read_ctx[!first_bank] : read_ctx;
+
+  assign refill_deep_read_valid = read_found;
+  assign refill_deep_read_side = ctx_side[read_pick_ctx];
+  assign refill_deep_read_key = ctx_bank_unread_key[read_pick_ctx][read_pick_bank];
   // An even-cycle read takes the write of its own cycle and an odd-cycle read
   // does not, so the value always stands between two whole events.
   assign refill_deep_read_forward = !sched_refill_phase_odd;
-  assign read_issue               = read_found && deep_refill_read_grant;
+  assign read_issue = read_found && deep_refill_read_grant;
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
-      read_ctx_q <= read_ctx;
+      read_ctx_q <= read_pick_ctx;
     end
   end
 
@@ -468,7 +495,7 @@ module sdw_sched_refill
       ctx_found_first[i] = found_valid_q && (found_tag_q == CtxW'(i));
       ctx_found_second[i] = found_valid_q && ctx_partner_valid[found_tag_q] &&
                             (ctx_partner[found_tag_q] == CtxW'(i));
-      ctx_read_issue[i] = read_issue && (read_ctx == CtxW'(i));
+      ctx_read_issue[i] = read_issue && (read_pick_ctx == CtxW'(i));
       ctx_read_return[i]  = deep_refill_read_valid_r1 && (read_ctx_q == CtxW'(i)) &&
                             (deep_refill_read_side_r1 == ctx_side[i]);
       ctx_kill[i]         = head_dead[i] || (evict && (evict_ctx == CtxW'(i))) ||
@@ -513,6 +540,7 @@ module sdw_sched_refill
         .refill_ctx_found_exhausted    (found_exhausted_q),
         .refill_ctx_found_keys         (found_keys_q),
         .refill_ctx_read_issue         (ctx_read_issue[i]),
+        .refill_ctx_read_bank          (read_pick_bank),
         .refill_ctx_read_return        (ctx_read_return[i]),
         .refill_ctx_read_key           (deep_refill_read_key_r1),
         .refill_ctx_read_qty           (deep_refill_read_qty_r1),
@@ -540,7 +568,9 @@ module sdw_sched_refill
         .ctx_refill_level0             (ctx_level0[i]),
         .ctx_refill_level1             (ctx_level1[i]),
         .ctx_refill_unread_valid       (ctx_unread_valid[i]),
-        .ctx_refill_unread_key         (ctx_unread_key[i])
+        .ctx_refill_unread_key         (ctx_unread_key[i]),
+        .ctx_refill_bank_unread_valid  (ctx_bank_unread_valid[i]),
+        .ctx_refill_bank_unread_key    (ctx_bank_unread_key[i])
     );
   end
 

@@ -40,6 +40,7 @@ module sdw_sched_refill_ctx
 
     // Level reads
     input logic   refill_ctx_read_issue,
+    input logic   refill_ctx_read_bank,
     input logic   refill_ctx_read_return,
     input key_t   refill_ctx_read_key,
     input qty_t   refill_ctx_read_qty,
@@ -53,25 +54,27 @@ module sdw_sched_refill_ctx
     input logic       refill_ctx_append_accepted,
 
     // State
-    output logic                  ctx_refill_active,
-    output logic                  ctx_refill_searching,
-    output logic                  ctx_refill_formed,
-    output book_side_t            ctx_refill_side,
-    output key_t                  ctx_refill_search,
-    output logic                  ctx_refill_pred_valid,
-    output logic       [CtxW-1:0] ctx_refill_pred,
-    output logic                  ctx_refill_partner_valid,
-    output logic       [CtxW-1:0] ctx_refill_partner,
-    output logic                  ctx_refill_exhausted,
-    output key_t                  ctx_refill_end_key,
-    output logic                  ctx_refill_cap_valid,
-    output logic       [     2:0] ctx_refill_entries,
-    output logic       [     1:0] ctx_refill_ready,
-    output logic       [     1:0] ctx_refill_known,
-    output level_t                ctx_refill_level0,
-    output level_t                ctx_refill_level1,
-    output logic                  ctx_refill_unread_valid,
-    output key_t                  ctx_refill_unread_key
+    output logic                        ctx_refill_active,
+    output logic                        ctx_refill_searching,
+    output logic                        ctx_refill_formed,
+    output book_side_t                  ctx_refill_side,
+    output key_t                        ctx_refill_search,
+    output logic                        ctx_refill_pred_valid,
+    output logic       [      CtxW-1:0] ctx_refill_pred,
+    output logic                        ctx_refill_partner_valid,
+    output logic       [      CtxW-1:0] ctx_refill_partner,
+    output logic                        ctx_refill_exhausted,
+    output key_t                        ctx_refill_end_key,
+    output logic                        ctx_refill_cap_valid,
+    output logic       [           2:0] ctx_refill_entries,
+    output logic       [           1:0] ctx_refill_ready,
+    output logic       [           1:0] ctx_refill_known,
+    output level_t                      ctx_refill_level0,
+    output level_t                      ctx_refill_level1,
+    output logic                        ctx_refill_unread_valid,
+    output key_t                        ctx_refill_unread_key,
+    output bank_mask_t                  ctx_refill_bank_unread_valid,
+    output key_t       [LevelBanks-1:0] ctx_refill_bank_unread_key
 );
 
   localparam int unsigned EntryW = $clog2(Entries);
@@ -350,18 +353,28 @@ module sdw_sched_refill_ctx
   // ---------------------------------------------------------------------------
   // Read selection
   // ---------------------------------------------------------------------------
-  logic              unread_found;
-  logic [EntryW-1:0] unread_entry;
+  logic                              unread_found;
+  logic [    EntryW-1:0]             unread_entry;
+  logic [LevelBanks-1:0]             bank_found;
+  logic [LevelBanks-1:0][EntryW-1:0] bank_entry;
+  logic [    EntryW-1:0]             issue_entry;
 
+  // The first unread level of each store bank, so a read can take the bank
+  // that the event path leaves
   always_comb begin
     unread_found = 1'b0;
     unread_entry = '0;
+    bank_found   = '0;
+    bank_entry   = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
       if (ctx_q.entries[e].valid && !ctx_q.entries[e].known && !ctx_q.entries[e].issued) begin
         unread_found = 1'b1;
         unread_entry = EntryW'(e);
+        bank_found[ctx_q.entries[e].key[0]] = 1'b1;
+        bank_entry[ctx_q.entries[e].key[0]] = EntryW'(e);
       end
     end
+    issue_entry = bank_entry[refill_ctx_read_bank];
   end
 
   // ---------------------------------------------------------------------------
@@ -388,9 +401,9 @@ module sdw_sched_refill_ctx
 
     // Read issue
     if (refill_ctx_read_issue) begin
-      ctx_next.entries[unread_entry].issued    = 1'b1;
-      ctx_next.entries[unread_entry].acc_qty   = ctx_q.entries[unread_entry].last_qty;
-      ctx_next.entries[unread_entry].acc_count = ctx_q.entries[unread_entry].last_count;
+      ctx_next.entries[issue_entry].issued    = 1'b1;
+      ctx_next.entries[issue_entry].acc_qty   = ctx_q.entries[issue_entry].last_qty;
+      ctx_next.entries[issue_entry].acc_count = ctx_q.entries[issue_entry].last_count;
     end
 
     // Read return
@@ -499,6 +512,10 @@ module sdw_sched_refill_ctx
     };
     ctx_refill_unread_valid = ctx_q.active && ctx_q.formed && unread_found;
     ctx_refill_unread_key = ctx_q.entries[unread_entry].key;
+    for (int bank = 0; bank < LevelBanks; bank++) begin
+      ctx_refill_bank_unread_valid[bank] = ctx_q.active && ctx_q.formed && bank_found[bank];
+      ctx_refill_bank_unread_key[bank]   = ctx_q.entries[bank_entry[bank]].key;
+    end
   end
 
 endmodule

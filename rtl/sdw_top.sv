@@ -157,6 +157,7 @@ module sdw_top
   key_t          sched_deep_read_key;
   logic          sched_deep_read_forward;
   logic          deep_sched_read_grant;
+  bank_mask_t    deep_sched_read_bank_busy;
   logic          deep_sched_read_valid_r1;
   book_side_t    deep_sched_read_side_r1;
   key_t          deep_sched_read_key_r1;
@@ -266,6 +267,7 @@ module sdw_top
     .sched_deep_read_key          (sched_deep_read_key),
     .sched_deep_read_forward      (sched_deep_read_forward),
     .deep_sched_read_grant        (deep_sched_read_grant),
+    .deep_sched_read_bank_busy    (deep_sched_read_bank_busy),
     .deep_sched_read_valid_r1     (deep_sched_read_valid_r1),
     .deep_sched_read_side_r1      (deep_sched_read_side_r1),
     .deep_sched_read_key_r1       (deep_sched_read_key_r1),
@@ -364,6 +366,7 @@ module sdw_top
     .sched_deep_read_key          (sched_deep_read_key),
     .sched_deep_read_forward      (sched_deep_read_forward),
     .deep_sched_read_grant        (deep_sched_read_grant),
+    .deep_sched_read_bank_busy    (deep_sched_read_bank_busy),
     .deep_sched_read_valid_r1     (deep_sched_read_valid_r1),
     .deep_sched_read_side_r1      (deep_sched_read_side_r1),
     .deep_sched_read_key_r1       (deep_sched_read_key_r1),

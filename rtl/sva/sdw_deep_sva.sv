@@ -8,6 +8,8 @@ module sdw_deep_sva (
     input logic a_level_read_s4,
     input logic b_level_read_s5,
     input logic refill_read,
+    input logic [1:0] event_bank,
+    input logic refill_bank,
     input logic a_write_s5,
     input logic b_valid_s6,
     input logic find_leaf_read_f1,
@@ -22,10 +24,14 @@ module sdw_deep_sva (
   // ---------------------------------------------------------------------------
   // Level store ports
   // ---------------------------------------------------------------------------
-  level_read_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {a_level_read_s4, b_level_read_s5, refill_read}
-  ));
+  event_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(a_level_read_s4 && b_level_read_s5));
+
+  event_bank_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(event_bank));
+
+  bank_read_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(refill_read && event_bank[refill_bank]));
 
   level_write_once :
   assert property (@(posedge clk) disable iff (!rst_n) !(a_write_s5 && b_valid_s6));
@@ -54,6 +60,8 @@ bind sdw_deep sdw_deep_sva u_sdw_deep_sva (
     .a_level_read_s4         (a_level_read_s4),
     .b_level_read_s5         (b_level_read_s5),
     .refill_read             (refill_read),
+    .event_bank              (event_bank),
+    .refill_bank             (sched_deep_read_key[0]),
     .a_write_s5              (a_write_s5),
     .b_valid_s6              (b_valid_s6),
     .find_leaf_read_f1       (find_leaf_read_f1),

@@ -82,6 +82,7 @@ module tb_levelpipe;
   key_t                              read_key;
   logic                              read_forward;
   logic                              read_grant;
+  bank_mask_t                        read_bank_busy;
   logic                              read_valid_r1;
   book_side_t                        read_side_r1;
   key_t                              read_key_r1;
@@ -143,6 +144,7 @@ module tb_levelpipe;
     .sched_deep_read_key          (read_key),
     .sched_deep_read_forward      (read_forward),
     .deep_sched_read_grant        (read_grant),
+    .deep_sched_read_bank_busy    (read_bank_busy),
     .deep_sched_read_valid_r1     (read_valid_r1),
     .deep_sched_read_side_r1      (read_side_r1),
     .deep_sched_read_key_r1       (read_key_r1),
@@ -241,6 +243,7 @@ module tb_levelpipe;
     .sched_deep_read_key          (read_key),
     .sched_deep_read_forward      (read_forward),
     .deep_sched_read_grant        (read_grant),
+    .deep_sched_read_bank_busy    (read_bank_busy),
     .deep_sched_read_valid_r1     (read_valid_r1),
     .deep_sched_read_side_r1      (read_side_r1),
     .deep_sched_read_key_r1       (read_key_r1),
@@ -1128,6 +1131,8 @@ module tb_levelpipe;
   longint cov_forward_read;
   longint cov_late_done;
   longint cov_store_read;
+  longint cov_bank_share;
+  longint cov_bank_other;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -1146,6 +1151,8 @@ module tb_levelpipe;
       end
       if (read_valid && read_grant && read_forward) cov_forward_read++;
       if (a_valid && a_store) cov_store_read++;
+      if (u_deep.refill_read && u_deep.event_read) cov_bank_share++;
+      if (u_sched.u_refill.read_issue && u_sched.u_refill.use_other) cov_bank_other++;
       if (u_sched.valid_s6) cov_late_done++;
     end
   end
@@ -1190,6 +1197,8 @@ module tb_levelpipe;
              cov_evict, cov_kill, cov_patch_insert, cov_patch_hit);
     $display("store: slot A reads %0d, even-cycle refill reads %0d, late done bundles %0d",
              cov_store_read, cov_forward_read, cov_late_done);
+    $display("store: reads beside an event read %0d, refill reads moved to the other bank %0d",
+             cov_bank_share, cov_bank_other);
   endtask
 
   // Every append must carry the next levels after its search key as they
