@@ -437,22 +437,41 @@ Operation
 Software starts a snapshot of one book by writing SNAP_CTRL with the book and
 the start bit. The block then sends SNAP_BEGIN, one SNAP_LEVEL per level of
 the bid side from the touch outward, the same for the ask side, and SNAP_END.
-The walk reads the level store and the overflow store in chunks. For each
-chunk it holds back new events of the book at the input, waits until no event
-of the book is in the pipeline and no slide of either side is pending, reads
-up to 8 levels, queues their records, and then lets the book run again for at
-least 16 cycles before the next chunk. A chunk reads the window of the side
-from its anchor upward and then the overflow store, and the walk carries its
-position (side and last key) from one chunk to the next.
+The walk never holds an event. Events of every book, the walked book
+included, keep starting at the full input rate while it runs.
+
+The walk keeps a cursor for the side it walks, which is the last key it read.
+It searches the side's window with find-next from the cursor (from the anchor
+while the cursor lies before the window), reads each level found, and then
+searches the overflow store from the cursor in the same way. Searches and
+reads use only cycles that events, refills and slides leave free. The first
+search follows SNAP_BEGIN in the stream by at least 4 cycles.
+
+The walk issues no search or read while a slide of the walked side is pending
+or running, or while held writes of that side wait, because those move levels
+between the stores. Such a wait holds no event. A search or read that a slide,
+a held write or an anchor change meets while it is in flight is discarded, and
+the walk continues from its cursor once the side is settled again.
+
+Each level read becomes a pending walk record. It is dropped when an event
+record of the book that names the level is queued between the read and the
+walk record, because that event record carries the level itself. A pending
+record is queued only after every event of the book that had started before
+the read has queued its record, so every event the read saw is in the stream
+ahead of the walk record. A clear of the walked book drops every pending
+record. A dropped record is not counted in the index.
+
+Record Rules
+------------
 
 Each SNAP_LEVEL gives the level's quantity and count as they stand at that
 point of the stream, after every event of the book whose record precedes it.
 Within a side the walk sends levels in strictly increasing key order, from
 the best price outward. A level that exists from SNAP_BEGIN to SNAP_END
 without change is sent exactly once. A level created, changed or removed
-during the walk may or may not be sent, and a consumer that applies every
-record of the book in stream order (level records and event records alike,
-each setting the named level to the given value) holds the exact book after
+during the walk may be sent or not, and a consumer that applies every record
+of the book in stream order (level records and event records alike, each
+setting the named level to the given value) holds the exact book after
 SNAP_END. The index field counts the SNAP_LEVEL records already sent for that
 side in this walk. The sequence field of SNAP_BEGIN and SNAP_END is the
 sequence of the book's last event record before it in the stream, or 0 if
@@ -464,8 +483,8 @@ The figures of the walk are given in the table below.
 ===============================================  ===========
 Figure                                           Value
 ===============================================  ===========
-Levels read per chunk, at most                   8
-Cycles the book runs between chunks, at least    16
+Pending walk records, at most                    4
+Cycles from SNAP_BEGIN to the first search       4
 Cycles a walk record waits before it is forced   16
 ===============================================  ===========
 
@@ -479,10 +498,9 @@ left for an event start in the same cycle, so with ``m_axis_tready`` high it
 delays no event record. A walk record that has waited 16 cycles takes the
 next free beat instead, and until it is queued the room offered to the input
 keeps one beat back for it. Each forced record can delay later event records
-by one cycle. This bounds the time a chunk keeps its book held.
+by one cycle.
 
-Events of the walked book that arrive while a chunk runs wait at the input
-and have no latency bound. Events of other books are not held.
+Events of the walked book keep the latency bound of section 11.1.
 
 Ending a Walk
 -------------
@@ -492,7 +510,9 @@ sticky ERR_SNAP_BUSY and is otherwise ignored. A clear of the walked book
 whose record is queued after SNAP_BEGIN ends the walk, and the next record of
 the walk is SNAP_END. A clear whose record precedes SNAP_BEGIN does not end
 it. SNAP_STATUS.BUSY is high from the start write until the cycle after
-SNAP_END is queued. A reset ends the walk and sends no SNAP_END.
+SNAP_END is queued. A reset ends the walk and sends no SNAP_END. A walk has no
+time limit, because it waits out every slide and held write of the side it
+walks.
 
 Errors
 ======
@@ -623,8 +643,10 @@ ERR_STATUS W1C and a new error            The bit stays set
 COUNTER_CLEAR and an increment            The counter becomes 0
 APB read and counter increment            The read returns the value before the
                                           increment
-Snapshot chunk and event of the walked    The event waits at the input until the
-book                                      chunk's records are queued
+Walk read and event of the walked book    The event is not held. A walk record
+                                          is dropped when the event's record
+                                          names its level and falls between the
+                                          read and the walk record (section 6.1)
 Walk record and event record in one       The event record is queued and the walk
 cycle                                     record waits
 Clear of the walked book                  Ends the walk if its record is queued

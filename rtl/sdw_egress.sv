@@ -4,17 +4,15 @@
 
 module sdw_egress
   import sdw_pkg::*;
-#(
-    parameter int unsigned SnapChunkLevels = 8,
-    parameter int unsigned SnapRestCycles  = 16
-) (
+(
     input logic clk,
     input logic rst_n,
 
     input logic        sched_egress_valid_s6,
     input event_done_t sched_egress_done_s6,
 
-    input  logic ingress_egress_start,
+    input  logic  ingress_egress_start,
+    input  book_t ingress_egress_book,
     output logic egress_ingress_room,
 
     output logic             m_axis_tvalid,
@@ -31,8 +29,7 @@ module sdw_egress
     output logic  egress_regs_snap_done,
 
     // Snapshot access to the book
-    output logic [    NumBooks-1:0] snap_sched_block,
-    input  logic [    NumBooks-1:0] sched_snap_book_busy,
+    input  logic [NumBookSides-1:0] sched_snap_side_busy,
     input  logic [NumBookSides-1:0] sched_snap_anchor_valid,
     input  key_t [NumBookSides-1:0] sched_snap_anchor_key,
 
@@ -216,24 +213,32 @@ module sdw_egress
   logic                           snap_hold;
   snap_mark_record_t              snap_mark;
 
-  sdw_snap #(
-      .ChunkLevels(SnapChunkLevels),
-      .RestCycles (SnapRestCycles)
-  ) u_snap (
+  logic [1:0] snap_change_valid;
+  key_t [1:0] snap_change_key;
+
+  assign snap_change_valid = {applied && change1.valid, applied && change0.valid};
+  assign snap_change_key   = {change1.key, change0.key};
+
+  sdw_snap u_snap (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .regs_snap_start             (regs_egress_snap_start),
       .regs_snap_book              (regs_egress_snap_book),
       .snap_regs_busy              (egress_regs_snap_busy),
       .snap_regs_done              (egress_regs_snap_done),
-      .egress_snap_clear_valid     (sched_egress_valid_s6 && is_clear),
-      .egress_snap_clear_book      (ev.book),
+      .egress_snap_start_valid     (ingress_egress_start),
+      .egress_snap_start_book      (ingress_egress_book),
+      .egress_snap_record_valid    (sched_egress_valid_s6),
+      .egress_snap_record_book     (ev.book),
+      .egress_snap_record_side     (event_side),
+      .egress_snap_record_clear    (is_clear),
+      .egress_snap_change_valid    (snap_change_valid),
+      .egress_snap_change_key      (snap_change_key),
       .snap_egress_valid           (snap_valid),
       .snap_egress_beat            (snap_beat),
       .snap_egress_urgent          (snap_urgent),
       .egress_snap_take            (snap_push),
-      .snap_sched_block            (snap_sched_block),
-      .sched_snap_book_busy        (sched_snap_book_busy),
+      .sched_snap_side_busy        (sched_snap_side_busy),
       .sched_snap_anchor_valid     (sched_snap_anchor_valid),
       .sched_snap_anchor_key       (sched_snap_anchor_key),
       .snap_sched_find_valid       (snap_sched_find_valid),

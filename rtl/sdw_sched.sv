@@ -123,9 +123,7 @@ module sdw_sched
     output logic                           sched_snap_ovf_valid,
     output ovf_result_t                    sched_snap_ovf_result,
     output logic        [NumBookSides-1:0] sched_snap_anchor_valid,
-    output key_t        [NumBookSides-1:0] sched_snap_anchor_key,
-    output logic        [    NumBooks-1:0] sched_snap_book_busy,
-    input  logic        [    NumBooks-1:0] snap_sched_block
+    output key_t        [NumBookSides-1:0] sched_snap_anchor_key
 );
 
   // ---------------------------------------------------------------------------
@@ -834,7 +832,6 @@ module sdw_sched
   // Record output and parking
   // ---------------------------------------------------------------------------
   logic        [NumBooks-1:0] book_hold;
-  logic        [NumBooks-1:0] book_parked;
   logic                       lost_valid;
   book_t                      lost_book;
   logic                       park_valid;
@@ -856,7 +853,7 @@ module sdw_sched
       .sched_park_lost_book  (lost_book),
       .park_egress_valid     (sched_egress_valid_s6),
       .park_egress_done      (sched_egress_done_s6),
-      .park_sched_book_parked(book_parked)
+      .park_sched_book_parked()
   );
 
   // ---------------------------------------------------------------------------
@@ -1142,7 +1139,7 @@ module sdw_sched
     if (!rst_n) begin
       sched_ingress_block <= '0;
     end else begin
-      sched_ingress_block <= snap_sched_block | slide_block | ladder_low;
+      sched_ingress_block <= slide_block | ladder_low;
     end
   end
 
@@ -1186,14 +1183,6 @@ module sdw_sched
       book_active[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
       for (int k = 0; k < 7; k++) begin
         if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_active[b] = 1'b1;
-      end
-      sched_snap_book_busy[b] = book_parked[b] || sched_snap_side_busy[
-          book_side(book_t'(b), SideBid)] || sched_snap_side_busy[book_side(book_t'(b), SideAsk)] ||
-          (ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b)));
-      for (int k = 0; k < 7; k++) begin
-        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) begin
-          sched_snap_book_busy[b] = 1'b1;
-        end
       end
     end
   end

@@ -1,15 +1,15 @@
 // =============================================================================
-// sdw_snap.sv : snapshot walk of one book in chunks
+// sdw_snap.sv : snapshot walk of one book without holding it
 // =============================================================================
 
 module sdw_snap
   import sdw_pkg::*;
 #(
-    parameter int unsigned ChunkLevels  = 8,
-    parameter int unsigned RestCycles   = 16,
+    parameter int unsigned QueueDepth   = 4,
     parameter int unsigned SettleCycles = 4,
     parameter int unsigned StarveCycles = 16,
-    parameter int unsigned RecordDepth  = 4
+    parameter int unsigned CaptureKeys  = 4,
+    parameter int unsigned FlightW      = 5
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,19 +20,26 @@ module sdw_snap
     output logic  snap_regs_busy,
     output logic  snap_regs_done,
 
-    // Egress
-    input  logic              egress_snap_clear_valid,
-    input  book_t             egress_snap_clear_book,
-    output logic              snap_egress_valid,
-    output logic  [BeatW-1:0] snap_egress_beat,
-    output logic              snap_egress_urgent,
-    input  logic              egress_snap_take,
+    // Event starts, and event records queued by egress
+    input logic             egress_snap_start_valid,
+    input book_t            egress_snap_start_book,
+    input logic             egress_snap_record_valid,
+    input book_t            egress_snap_record_book,
+    input logic             egress_snap_record_side,
+    input logic             egress_snap_record_clear,
+    input logic       [1:0] egress_snap_change_valid,
+    input key_t       [1:0] egress_snap_change_key,
 
-    // Book quiescence and anchors
-    output logic [    NumBooks-1:0] snap_sched_block,
-    input  logic [    NumBooks-1:0] sched_snap_book_busy,
-    input  logic [NumBookSides-1:0] sched_snap_anchor_valid,
-    input  key_t [NumBookSides-1:0] sched_snap_anchor_key,
+    // Walk records
+    output logic             snap_egress_valid,
+    output logic [BeatW-1:0] snap_egress_beat,
+    output logic             snap_egress_urgent,
+    input  logic             egress_snap_take,
+
+    // Slides, held writes and anchors
+    input logic [NumBookSides-1:0] sched_snap_side_busy,
+    input logic [NumBookSides-1:0] sched_snap_anchor_valid,
+    input key_t [NumBookSides-1:0] sched_snap_anchor_key,
 
     // Find-next
     output logic             snap_sched_find_valid,
@@ -67,21 +74,24 @@ module sdw_snap
 
   localparam int unsigned FindKeys = 4;
   localparam int unsigned FindIdxW = 3;
-  localparam int unsigned BudgetW = $clog2(ChunkLevels + 1);
-  localparam int unsigned TimerW = $clog2(RestCycles + SettleCycles + StarveCycles + 1);
-  localparam int unsigned DepthW = $clog2(RecordDepth + 1);
+  localparam int unsigned EntryIdxW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
+  localparam int unsigned DepthW = $clog2(QueueDepth + 1);
+  localparam int unsigned TimerW = $clog2(SettleCycles + StarveCycles + 1);
+  localparam int unsigned CaptureW = $clog2(CaptureKeys + 1);
   localparam int unsigned IndexW = 16;
 
-  typedef logic [BudgetW-1:0] budget_t;
-  typedef logic [TimerW-1:0] timer_t;
+  typedef logic [EntryIdxW-1:0] slot_t;
   typedef logic [DepthW-1:0] depth_t;
+  typedef logic [TimerW-1:0] timer_t;
+  typedef logic [CaptureW-1:0] capture_t;
   typedef logic [IndexW-1:0] index_t;
+  typedef logic [FlightW-1:0] flight_t;
 
   typedef enum logic [3:0] {
     WalkIdle     = 4'd0,
-    WalkSettle   = 4'd1,
-    WalkQuiet    = 4'd2,
-    WalkPrepare  = 4'd3,
+    WalkBegin    = 4'd1,
+    WalkSettle   = 4'd2,
+    WalkWait     = 4'd3,
     WalkRoute    = 4'd4,
     WalkFind     = 4'd5,
     WalkFindWait = 4'd6,
@@ -89,119 +99,170 @@ module sdw_snap
     WalkOvf      = 4'd8,
     WalkOvfWait  = 4'd9,
     WalkOvfPush  = 4'd10,
-    WalkDrain    = 4'd11,
-    WalkRest     = 4'd12,
-    WalkEnd      = 4'd13,
-    WalkFinish   = 4'd14
+    WalkEnd      = 4'd11,
+    WalkFinish   = 4'd12
   } walk_state_e;
 
-  // Queued record before formatting. An end record keeps its bid and ask
-  // level counts in index and extra.
+  // Pending walk record. A level entry is allocated when its read is issued
+  // and filled by the response.
   typedef struct packed {
     record_kind_e kind;
     logic         side;
-    price_t       price;
-    qty_t         qty;
-    count_t       count;
-    index_t       index;
-    index_t       extra;
-  } snap_entry_t;
+    logic         filled;
+    logic         dropped;
+    flight_t      wait_records;
+  } entry_ctrl_t;
 
-  localparam int unsigned EntryW = $bits(snap_entry_t);
+  typedef struct packed {
+    key_t   key;
+    qty_t   qty;
+    count_t count;
+  } entry_data_t;
 
   // ---------------------------------------------------------------------------
   // Walk registers
   // ---------------------------------------------------------------------------
-  walk_state_e                state_q;
-  walk_state_e                state_d;
-  book_t                      book_q;
-  logic                       side_q;
-  logic                       cursor_valid_q;
-  key_t                       cursor_key_q;
-  logic                       anchor_valid_q;
-  key_t                       anchor_key_q;
-  key_t                       search_key_q;
-  budget_t                    budget_q;
-  timer_t                     timer_q;
-  logic                       ended_q;
-  logic                       begin_sent_q;
-  index_t      [         1:0] level_count_q;
-  logic        [NumBooks-1:0] block_q;
-  logic                       done_q;
+  walk_state_e                          state_q;
+  walk_state_e                          state_d;
+  book_t                                book_q;
+  logic                                 side_q;
+  logic                                 cursor_valid_q;
+  key_t                                 cursor_key_q;
+  logic                                 anchor_valid_q;
+  key_t                                 anchor_key_q;
+  logic        [    NumBookSides-1:0] busy_q;
+  logic                                 disturbed_q;
+  key_t                                 search_key_q;
+  timer_t                               timer_q;
+  logic                                 ended_q;
+  logic                                 begin_sent_q;
+  index_t      [                 1:0] level_count_q;
+  logic                                 done_q;
 
-  logic        [FindIdxW-1:0] found_num_q;
-  logic                       found_exhausted_q;
-  key_t        [FindKeys-1:0] found_keys_q;
-  logic        [FindIdxW-1:0] found_next_q;
+  logic        [        FindIdxW-1:0] found_num_q;
+  logic                                 found_exhausted_q;
+  key_t        [        FindKeys-1:0] found_keys_q;
+  logic        [        FindKeys-1:0] found_dropped_q;
+  logic        [        FindIdxW-1:0] found_next_q;
 
-  logic        [         1:0] ovf_num_q;
-  logic                       ovf_exhausted_q;
-  level_t      [         1:0] ovf_levels_q;
-  logic        [         1:0] ovf_next_q;
+  logic        [                 1:0] ovf_num_q;
+  logic                                 ovf_exhausted_q;
+  level_t      [                 1:0] ovf_levels_q;
+  logic        [                 1:0] ovf_dropped_q;
+  logic        [                 1:0] ovf_next_q;
+  flight_t                              ovf_wait_q;
 
-  depth_t                     reads_pending_q;
-  logic                       response_valid_q;
-  qty_t                       response_qty_q;
-  count_t                     response_count_q;
+  key_t        [     CaptureKeys-1:0] capture_keys_q;
+  capture_t                             capture_count_q;
+  logic                                 capture_overrun_q;
+
+  entry_ctrl_t [      QueueDepth-1:0] entry_ctrl_q;
+  entry_data_t [      QueueDepth-1:0] entry_data_q;
+  slot_t                                head_q;
+  slot_t                                tail_q;
+  depth_t                               count_q;
 
   // ---------------------------------------------------------------------------
-  // Record and read-key queues
+  // Events in flight
   // ---------------------------------------------------------------------------
-  logic                       record_push;
-  snap_entry_t                record_entry;
-  snap_entry_t                record_head;
-  logic                       record_empty;
-  depth_t                     record_level;
-  logic                       key_push;
-  logic                       key_pop;
-  key_t                       key_head;
+  // Each book counts its events from start to record. A walk record waits
+  // until every event of its book that was in flight at the read has queued
+  // its record, so that such an event either names the level before the walk
+  // record leaves or left the level alone.
+  flight_t [NumBooks-1:0] flight_q;
+  logic                   book_record;
+  flight_t                flight_now;
 
-  logic                       record_full;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBooks; b++) begin
+        if ((egress_snap_start_valid && (egress_snap_start_book == book_t'(b))) !=
+            (egress_snap_record_valid && (egress_snap_record_book == book_t'(b)))) begin
+          flight_q[b] <= (egress_snap_start_valid && (egress_snap_start_book == book_t'(b))) ?
+                         flight_q[b] + flight_t'(1) : flight_q[b] - flight_t'(1);
+        end
+      end
+    end
+  end
 
-  // The read-key queue never fills, because reads are reserved against the
-  // record queue
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                       key_full;
-  logic                       key_empty;
-  depth_t                     key_level;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign book_record = egress_snap_record_valid && (egress_snap_record_book == book_q);
 
-  sdw_fifo #(
-      .WIDTH(EntryW),
-      .DEPTH(RecordDepth)
-  ) u_records (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (record_push),
-      .push_data(record_entry),
-      .pop      (egress_snap_take),
-      .pop_data (record_head),
-      .empty    (record_empty),
-      .full     (record_full),
-      .level    (record_level)
-  );
+  function automatic flight_t wait_next(input flight_t count, input logic record);
+    return (record && (count != '0)) ? count - flight_t'(1) : count;
+  endfunction
 
-  sdw_fifo #(
-      .WIDTH(KeyW),
-      .DEPTH(RecordDepth)
-  ) u_read_keys (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (key_push),
-      .push_data(snap_sched_read_key),
-      .pop      (key_pop),
-      .pop_data (key_head),
-      .empty    (key_empty),
-      .full     (key_full),
-      .level    (key_level)
-  );
+  assign flight_now = wait_next(flight_q[book_q], book_record);
+
+  // ---------------------------------------------------------------------------
+  // Event snoop
+  // ---------------------------------------------------------------------------
+  // Every applied event of the walked book names the levels it changed. A
+  // pending walk record of such a level is dropped, because the event's own
+  // record already carries the level.
+  logic [1:0][1:0] side_hit;
+  logic            clear_seen;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < 2; c++) begin
+        side_hit[s][c] = book_record && egress_snap_change_valid[c] &&
+                         (egress_snap_record_side == s[0]) && (state_q != WalkIdle);
+      end
+    end
+  end
+
+  function automatic logic snooped(input logic [1:0] hit, input key_t [1:0] hit_key,
+                                   input key_t key);
+    return (hit[0] && (hit_key[0] == key)) || (hit[1] && (hit_key[1] == key));
+  endfunction
+
+  // A clear queued after SNAP_BEGIN ends the walk and drops every pending level
+  assign clear_seen = book_record && egress_snap_record_clear && begin_sent_q &&
+                      (state_q != WalkIdle);
+
+  // ---------------------------------------------------------------------------
+  // Side state
+  // ---------------------------------------------------------------------------
+  book_side_t walk_side;
+  logic       walk_busy;
+  logic       stop;
+
+  assign walk_side = book_side(book_q, side_q);
+  assign walk_busy = busy_q[walk_side];
+  assign stop      = ended_q || disturbed_q || walk_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q         <= '0;
+      anchor_valid_q <= 1'b0;
+      anchor_key_q   <= '0;
+    end else begin
+      busy_q         <= sched_snap_side_busy;
+      anchor_valid_q <= sched_snap_anchor_valid[walk_side];
+      anchor_key_q   <= sched_snap_anchor_key[walk_side];
+    end
+  end
+
+  // A slide or held write seen at any point of a step voids the step's
+  // unread results, because levels may have changed stores
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disturbed_q <= 1'b0;
+    end else if ((state_q == WalkIdle) || (state_q == WalkWait)) begin
+      disturbed_q <= 1'b0;
+    end else if (walk_busy) begin
+      disturbed_q <= 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Route decision
   // ---------------------------------------------------------------------------
-  // The window search starts strictly after the anchor. The anchor key itself
-  // holds no level while the book is quiet, because the touch then lies in
-  // the guard band.
+  // The window search starts strictly after the anchor. The anchor key holds
+  // a level only between the event that makes it the touch and that event's
+  // slide, which the walk waits out.
   key_t cursor_offset;
   logic cursor_behind;
   logic cursor_beyond;
@@ -213,92 +274,224 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  book_side_t walk_side;
-  logic       read_wanted;
-  logic       read_room;
-  logic       read_issue;
-  logic       ovf_room;
+  logic queue_room;
+  logic read_candidate;
+  key_t read_key;
+  logic read_ahead;
+  logic read_skip;
+  logic read_issue;
+  logic ovf_issue;
+  logic ovf_candidate;
+  logic ovf_step;
+  level_t ovf_level;
 
-  assign walk_side = book_side(book_q, side_q);
-  assign read_wanted = (state_q == WalkRead) && (found_next_q < found_num_q) && (budget_q != '0);
-  assign read_room = (depth_t'(record_level) + reads_pending_q) < depth_t'(RecordDepth);
-  assign ovf_room = (reads_pending_q == '0) && (record_level <= depth_t'(RecordDepth - 2));
+  assign queue_room     = (count_q < depth_t'(QueueDepth));
+  assign read_candidate = (state_q == WalkRead) && !stop && (found_next_q < found_num_q);
+  assign read_key       = found_keys_q[found_next_q[1:0]];
+  assign read_ahead     = !cursor_valid_q || ($signed(read_key) > $signed(cursor_key_q));
+  assign read_skip      = read_candidate && !read_ahead;
 
-  assign snap_sched_find_valid = (state_q == WalkFind);
-  assign snap_sched_find_side = walk_side;
-  assign snap_sched_find_key = search_key_q;
+  assign snap_sched_find_valid = (state_q == WalkFind) && !stop;
+  assign snap_sched_find_side  = walk_side;
+  assign snap_sched_find_key   = search_key_q;
 
-  assign snap_sched_read_valid = read_wanted && read_room;
-  assign snap_sched_read_side = walk_side;
-  assign snap_sched_read_key = found_keys_q[found_next_q[1:0]];
-  assign read_issue = snap_sched_read_valid && sched_snap_read_ready;
-  assign key_push = read_issue;
+  assign snap_sched_read_valid = read_candidate && read_ahead && queue_room;
+  assign snap_sched_read_side  = walk_side;
+  assign snap_sched_read_key   = read_key;
+  assign read_issue            = snap_sched_read_valid && sched_snap_read_ready;
 
-  assign snap_sched_ovf_valid = (state_q == WalkOvf) && ovf_room;
-  assign snap_sched_ovf_side = walk_side;
-  assign snap_sched_ovf_key = search_key_q;
+  assign snap_sched_ovf_valid = (state_q == WalkOvf) && !stop;
+  assign snap_sched_ovf_side  = walk_side;
+  assign snap_sched_ovf_key   = search_key_q;
+  assign ovf_issue            = snap_sched_ovf_valid && sched_snap_ovf_ready;
+
+  assign ovf_candidate = (state_q == WalkOvfPush) && !stop && (ovf_next_q < ovf_num_q);
+  assign ovf_level     = ovf_levels_q[ovf_next_q[0]];
+  assign ovf_step      = ovf_candidate && queue_room;
 
   // ---------------------------------------------------------------------------
-  // Read responses
+  // Overflow capture
   // ---------------------------------------------------------------------------
+  // An overflow find returns levels as they stood when it was issued. Keys
+  // changed from that cycle until the result arrives are kept here, and a
+  // result that outruns the capture is thrown away and searched again.
+  logic       capture_active;
+  key_t     [CaptureKeys-1:0] capture_keys_d;
+  capture_t                   capture_count_d;
+  logic                       capture_overrun_d;
+  logic     [            1:0] ovf_captured;
+
+  assign capture_active = ovf_issue || (state_q == WalkOvfWait);
+
+  always_comb begin
+    capture_keys_d    = capture_keys_q;
+    capture_count_d   = ovf_issue ? '0 : capture_count_q;
+    capture_overrun_d = ovf_issue ? 1'b0 : capture_overrun_q;
+    if (capture_active) begin
+      for (int c = 0; c < 2; c++) begin
+        if (side_hit[side_q][c]) begin
+          if (capture_count_d == capture_t'(CaptureKeys)) begin
+            capture_overrun_d = 1'b1;
+          end else begin
+            capture_keys_d[capture_count_d] = egress_snap_change_key[c];
+            capture_count_d = capture_count_d + capture_t'(1);
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      response_valid_q <= 1'b0;
-    end else begin
-      response_valid_q <= sched_snap_read_valid_r1;
+      capture_count_q   <= '0;
+      capture_overrun_q <= 1'b0;
+    end else if (capture_active) begin
+      capture_count_q   <= capture_count_d;
+      capture_overrun_q <= capture_overrun_d;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_snap_read_valid_r1) begin
-      response_qty_q   <= sched_snap_read_qty_r1;
-      response_count_q <= sched_snap_read_count_r1;
+    if (capture_active) capture_keys_q <= capture_keys_d;
+  end
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      key_t   level_key;
+      count_t level_count;
+      level_key = (i == 0) ? sched_snap_ovf_result.level0.key : sched_snap_ovf_result.level1.key;
+      level_count = (i == 0) ? sched_snap_ovf_result.level0.count :
+                               sched_snap_ovf_result.level1.count;
+      ovf_captured[i] = (level_count == '0);
+      for (int k = 0; k < CaptureKeys; k++) begin
+        if ((capture_t'(k) < capture_count_d) && (capture_keys_d[k] == level_key)) begin
+          ovf_captured[i] = 1'b1;
+        end
+      end
     end
   end
 
-  assign key_pop = response_valid_q;
-
   // ---------------------------------------------------------------------------
-  // Record push
+  // Record queue
   // ---------------------------------------------------------------------------
-  // A level read that returns count 0 found a level that emptied, and is
-  // dropped without a record.
-  logic   start_walk;
-  logic   read_record;
-  logic   ovf_record;
-  logic   ovf_step;
-  logic   end_record;
-  level_t ovf_level;
+  logic        start_walk;
+  logic        end_push;
+  logic        alloc;
+  entry_ctrl_t alloc_ctrl;
+  entry_data_t alloc_data;
+  slot_t       fill_slot;
+  logic        fill;
+  entry_ctrl_t head_ctrl;
+  entry_data_t head_data;
+  logic        head_ready;
+  logic        head_drop;
+  logic        pop;
 
-  assign start_walk  = (state_q == WalkIdle) && regs_snap_start;
-  assign read_record = response_valid_q && (response_count_q != '0);
-  assign ovf_step    = (state_q == WalkOvfPush) && (ovf_next_q < ovf_num_q) && (budget_q != '0);
-  assign ovf_level   = ovf_levels_q[ovf_next_q[0]];
-  assign ovf_record  = ovf_step && (ovf_level.count != '0);
-  assign end_record  = (state_q == WalkEnd) && (reads_pending_q == '0) && !record_full;
+  assign start_walk = (state_q == WalkIdle) && regs_snap_start;
+  assign end_push   = (state_q == WalkEnd) && queue_room;
+  assign alloc      = start_walk || read_issue || ovf_step || end_push;
 
   always_comb begin
-    record_push  = start_walk || read_record || ovf_record || end_record;
-    record_entry = '0;
+    alloc_ctrl        = '0;
+    alloc_data        = '0;
+    alloc_ctrl.side   = side_q;
+    alloc_ctrl.filled = 1'b1;
     if (start_walk) begin
-      record_entry.kind = RecSnapBegin;
-    end else if (end_record) begin
-      record_entry.kind  = RecSnapEnd;
-      record_entry.index = level_count_q[SideBid];
-      record_entry.extra = level_count_q[SideAsk];
+      alloc_ctrl.kind = RecSnapBegin;
+    end else if (end_push) begin
+      alloc_ctrl.kind = RecSnapEnd;
+    end else if (read_issue) begin
+      alloc_ctrl.kind    = RecSnapLevel;
+      alloc_ctrl.filled  = 1'b0;
+      alloc_ctrl.dropped = found_dropped_q[found_next_q[1:0]] || clear_seen ||
+                           snooped(side_hit[side_q], egress_snap_change_key, read_key);
+      alloc_ctrl.wait_records = flight_now;
+      alloc_data.key     = read_key;
     end else begin
-      record_entry.kind  = RecSnapLevel;
-      record_entry.side  = side_q;
-      record_entry.index = level_count_q[side_q];
-      if (ovf_record) begin
-        record_entry.price = key_to_price(side_q, ovf_level.key);
-        record_entry.qty   = ovf_level.qty;
-        record_entry.count = ovf_level.count;
-      end else begin
-        record_entry.price = key_to_price(side_q, key_head);
-        record_entry.qty   = response_qty_q;
-        record_entry.count = response_count_q;
+      alloc_ctrl.kind    = RecSnapLevel;
+      alloc_ctrl.dropped = ovf_dropped_q[ovf_next_q[0]] || clear_seen ||
+                           snooped(side_hit[side_q], egress_snap_change_key, ovf_level.key);
+      alloc_ctrl.wait_records = wait_next(ovf_wait_q, book_record);
+      alloc_data         = '{key: ovf_level.key, qty: ovf_level.qty, count: ovf_level.count};
+    end
+  end
+
+  // Slots of reads in flight, filled in order of issue
+  logic   slots_empty;
+  // The slot queue has a place for every queue entry, so it never fills
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   slots_full;
+  depth_t slots_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sdw_fifo #(
+      .WIDTH(EntryIdxW),
+      .DEPTH(QueueDepth)
+  ) u_read_slots (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (read_issue),
+      .push_data(tail_q),
+      .pop      (sched_snap_read_valid_r1),
+      .pop_data (fill_slot),
+      .empty    (slots_empty),
+      .full     (slots_full),
+      .level    (slots_level)
+  );
+
+  assign fill = sched_snap_read_valid_r1 && !slots_empty;
+
+  // A level that the walk sees pass through count 0 is not sent
+  assign head_ctrl  = entry_ctrl_q[head_q];
+  assign head_data  = entry_data_q[head_q];
+  assign head_ready = (count_q != '0) && head_ctrl.filled && (head_ctrl.wait_records == '0);
+  assign head_drop  = (count_q != '0) && head_ctrl.filled && (head_ctrl.kind == RecSnapLevel) &&
+                      head_ctrl.dropped;
+  assign pop        = head_drop || egress_snap_take;
+
+  function automatic slot_t next_slot(input slot_t slot);
+    return (slot == slot_t'(QueueDepth - 1)) ? '0 : slot + slot_t'(1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_ctrl_q <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+    end else begin
+      for (int e = 0; e < QueueDepth; e++) begin
+        entry_ctrl_q[e].wait_records <= wait_next(entry_ctrl_q[e].wait_records, book_record);
+        if ((entry_ctrl_q[e].kind == RecSnapLevel) &&
+            (clear_seen || snooped(side_hit[entry_ctrl_q[e].side], egress_snap_change_key,
+                                   entry_data_q[e].key))) begin
+          entry_ctrl_q[e].dropped <= 1'b1;
+        end
       end
+      if (fill) begin
+        entry_ctrl_q[fill_slot].filled <= 1'b1;
+        if (sched_snap_read_count_r1 == '0) entry_ctrl_q[fill_slot].dropped <= 1'b1;
+      end
+      if (alloc) begin
+        entry_ctrl_q[tail_q] <= alloc_ctrl;
+        tail_q <= next_slot(tail_q);
+      end
+      if (pop) begin
+        head_q <= next_slot(head_q);
+      end
+      if (alloc != pop) begin
+        count_q <= alloc ? count_q + depth_t'(1) : count_q - depth_t'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill) begin
+      entry_data_q[fill_slot].qty   <= sched_snap_read_qty_r1;
+      entry_data_q[fill_slot].count <= sched_snap_read_count_r1;
+    end
+    if (alloc) begin
+      entry_data_q[tail_q] <= alloc_data;
     end
   end
 
@@ -306,31 +499,39 @@ module sdw_snap
   // Walk control
   // ---------------------------------------------------------------------------
   logic side_last;
+  logic begin_taken;
+  logic end_taken;
+  logic route_empty;
 
-  assign side_last = (side_q == SideAsk);
+  assign side_last   = (side_q == SideAsk);
+  assign begin_taken = egress_snap_take && (head_ctrl.kind == RecSnapBegin);
+  assign end_taken   = egress_snap_take && (head_ctrl.kind == RecSnapEnd);
+  assign route_empty = (state_q == WalkRoute) && !stop && !anchor_valid_q;
 
   always_comb begin
     state_d = state_q;
     unique case (state_q)
       WalkIdle: begin
-        if (regs_snap_start) state_d = WalkSettle;
+        if (regs_snap_start) state_d = WalkBegin;
+      end
+      WalkBegin: begin
+        if (begin_taken) state_d = WalkSettle;
       end
       WalkSettle: begin
-        if (timer_q == '0) state_d = WalkQuiet;
+        if (timer_q == '0) state_d = WalkWait;
       end
-      WalkQuiet: begin
-        if (!sched_snap_book_busy[book_q]) state_d = WalkPrepare;
-      end
-      WalkPrepare: begin
-        state_d = WalkRoute;
-      end
-      WalkRoute: begin
+      WalkWait: begin
         if (ended_q) begin
           state_d = WalkEnd;
-        end else if (budget_q == '0) begin
-          state_d = WalkDrain;
+        end else if (!walk_busy) begin
+          state_d = WalkRoute;
+        end
+      end
+      WalkRoute: begin
+        if (stop) begin
+          state_d = WalkWait;
         end else if (!anchor_valid_q) begin
-          state_d = side_last ? WalkEnd : WalkPrepare;
+          state_d = side_last ? WalkEnd : WalkWait;
         end else if (!cursor_behind && cursor_beyond) begin
           state_d = WalkOvf;
         end else begin
@@ -338,68 +539,65 @@ module sdw_snap
         end
       end
       WalkFind: begin
-        if (sched_snap_find_ready) state_d = WalkFindWait;
+        if (stop) begin
+          state_d = WalkWait;
+        end else if (sched_snap_find_ready) begin
+          state_d = WalkFindWait;
+        end
       end
       WalkFindWait: begin
-        if (sched_snap_find_valid_f3) state_d = WalkRead;
+        if (sched_snap_find_valid_f3) state_d = stop ? WalkWait : WalkRead;
       end
       WalkRead: begin
-        if (!read_wanted) begin
-          if (budget_q == '0) begin
-            state_d = WalkDrain;
-          end else if (found_exhausted_q || (found_num_q == '0)) begin
-            state_d = WalkOvf;
-          end else begin
-            state_d = WalkFind;
-          end
+        if (stop) begin
+          state_d = WalkWait;
+        end else if (!read_candidate) begin
+          state_d = (found_exhausted_q || (found_num_q == '0)) ? WalkOvf : WalkRoute;
         end
       end
       WalkOvf: begin
-        if (snap_sched_ovf_valid && sched_snap_ovf_ready) state_d = WalkOvfWait;
+        if (stop) begin
+          state_d = WalkWait;
+        end else if (sched_snap_ovf_ready) begin
+          state_d = WalkOvfWait;
+        end
       end
       WalkOvfWait: begin
-        if (sched_snap_ovf_valid) state_d = WalkOvfPush;
+        if (sched_snap_ovf_valid) begin
+          state_d = (stop || capture_overrun_d) ? WalkWait : WalkOvfPush;
+        end
       end
       WalkOvfPush: begin
-        if (!ovf_step) begin
-          if (budget_q == '0) begin
-            state_d = WalkDrain;
-          end else if ((ovf_num_q == 2'd2) && !ovf_exhausted_q) begin
+        if (stop) begin
+          state_d = WalkWait;
+        end else if (!ovf_candidate) begin
+          if ((ovf_num_q == 2'd2) && !ovf_exhausted_q) begin
             state_d = WalkOvf;
           end else begin
-            state_d = side_last ? WalkEnd : WalkPrepare;
+            state_d = side_last ? WalkEnd : WalkWait;
           end
         end
       end
-      WalkDrain: begin
-        if ((reads_pending_q == '0) && record_empty) state_d = WalkRest;
-      end
-      WalkRest: begin
-        if (timer_q == '0) state_d = ended_q ? WalkEnd : WalkSettle;
-      end
       WalkEnd: begin
-        if (end_record) state_d = WalkFinish;
+        if (end_push) state_d = WalkFinish;
       end
       WalkFinish: begin
-        if (egress_snap_take && (record_level == depth_t'(1))) state_d = WalkIdle;
+        if (end_taken) state_d = WalkIdle;
       end
       default: state_d = WalkIdle;
     endcase
   end
 
-  // A side that is finished hands over to the ask side with a fresh cursor
+  // A finished bid side hands over to the ask side with a fresh cursor
   logic next_side;
-  logic state_change;
 
-  assign next_side = ((state_q == WalkRoute) && !ended_q && (budget_q != '0) && !anchor_valid_q &&
-                      !side_last) ||
-                     ((state_q == WalkOvfPush) && (state_d == WalkPrepare));
-  assign state_change = (state_d != state_q);
+  assign next_side = !side_last && (state_d == WalkWait) &&
+                     (route_empty || ((state_q == WalkOvfPush) && !stop && !ovf_candidate));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= WalkIdle;
-    end else if (state_change) begin
+    end else if (state_d != state_q) begin
       state_q <= state_d;
     end
   end
@@ -424,22 +622,11 @@ module sdw_snap
         cursor_valid_q <= 1'b0;
       end else if (read_issue) begin
         cursor_valid_q <= 1'b1;
-        cursor_key_q   <= found_keys_q[found_next_q[1:0]];
+        cursor_key_q   <= read_key;
       end else if (ovf_step) begin
         cursor_valid_q <= 1'b1;
         cursor_key_q   <= ovf_level.key;
       end
-    end
-  end
-
-  // Anchor of the side, taken once the book is quiet
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_valid_q <= 1'b0;
-      anchor_key_q   <= '0;
-    end else if (state_q == WalkPrepare) begin
-      anchor_valid_q <= sched_snap_anchor_valid[walk_side];
-      anchor_key_q   <= sched_snap_anchor_key[walk_side];
     end
   end
 
@@ -453,12 +640,9 @@ module sdw_snap
     if ((state_q == WalkRoute) && (state_d == WalkFind)) begin
       search_load = 1'b1;
       search_next = cursor_behind ? anchor_key_q : cursor_key_q;
-    end else if (((state_q == WalkRead) || (state_q == WalkOvfPush)) &&
-                 ((state_d == WalkFind) || (state_d == WalkOvf))) begin
+    end else if ((state_q != WalkOvf) && (state_d == WalkOvf)) begin
       search_load = 1'b1;
       search_next = cursor_valid_q ? cursor_key_q : anchor_key_q;
-    end else if ((state_q == WalkRoute) && (state_d == WalkOvf)) begin
-      search_load = 1'b1;
     end
   end
 
@@ -470,72 +654,18 @@ module sdw_snap
     end
   end
 
-  // Chunk budget
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      budget_q <= '0;
-    end else if ((state_q == WalkQuiet) && (state_d == WalkPrepare)) begin
-      budget_q <= budget_t'(ChunkLevels);
-    end else if (read_issue || ovf_step) begin
-      budget_q <= budget_q - budget_t'(1);
-    end
-  end
-
-  // Settle and rest timers
-  logic   timer_load;
-  timer_t timer_next;
-
-  always_comb begin
-    timer_load = 1'b0;
-    timer_next = timer_q - timer_t'(1);
-    if ((state_d == WalkSettle) && state_change) begin
-      timer_load = 1'b1;
-      timer_next = timer_t'(SettleCycles - 1);
-    end else if ((state_d == WalkRest) && state_change) begin
-      timer_load = 1'b1;
-      timer_next = timer_t'(RestCycles - 1);
-    end else if (((state_q == WalkSettle) || (state_q == WalkRest)) && (timer_q != '0)) begin
-      timer_load = 1'b1;
-    end
-  end
-
+  // Settle timer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       timer_q <= '0;
-    end else if (timer_load) begin
-      timer_q <= timer_next;
+    end else if ((state_q == WalkBegin) && begin_taken) begin
+      timer_q <= timer_t'(SettleCycles - 1);
+    end else if ((state_q == WalkSettle) && (timer_q != '0)) begin
+      timer_q <= timer_q - timer_t'(1);
     end
   end
 
-  // Book block, raised for each chunk
-  logic block_raise;
-  logic block_drop;
-
-  assign block_raise = (state_d == WalkSettle) && state_change;
-  assign block_drop  = ((state_d == WalkRest) && state_change) ||
-                       ((state_q == WalkFinish) && (state_d == WalkIdle));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      block_q <= '0;
-    end else if (block_raise || block_drop) begin
-      block_q <= '0;
-      if (block_raise) begin
-        block_q[start_walk?regs_snap_book : book_q] <= 1'b1;
-      end
-    end
-  end
-
-  assign snap_sched_block = block_q;
-
-  // A clear queued after SNAP_BEGIN ends the walk
-  logic begin_taken;
-  logic clear_seen;
-
-  assign begin_taken = egress_snap_take && (record_head.kind == RecSnapBegin);
-  assign clear_seen = egress_snap_clear_valid && (egress_snap_clear_book == book_q) &&
-                      begin_sent_q && (state_q != WalkIdle);
-
+  // End of the walk by a clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ended_q      <= 1'b0;
@@ -550,87 +680,116 @@ module sdw_snap
     end
   end
 
-  // Level counts per side
+  // Level records sent per side
+  logic level_taken;
+
+  assign level_taken = egress_snap_take && (head_ctrl.kind == RecSnapLevel);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       level_count_q <= '0;
     end else if (start_walk) begin
       level_count_q <= '0;
-    end else if (read_record || ovf_record) begin
-      level_count_q[side_q] <= level_count_q[side_q] + index_t'(1);
+    end else if (level_taken) begin
+      level_count_q[head_ctrl.side] <= level_count_q[head_ctrl.side] + index_t'(1);
     end
   end
 
   // Find result
+  logic found_load;
+
+  assign found_load = (state_q == WalkFindWait) && sched_snap_find_valid_f3;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       found_num_q       <= '0;
       found_exhausted_q <= 1'b0;
       found_next_q      <= '0;
-    end else if ((state_q == WalkFindWait) && sched_snap_find_valid_f3) begin
-      found_num_q       <= sched_snap_find_num_f3;
-      found_exhausted_q <= sched_snap_find_exhausted_f3;
-      found_next_q      <= '0;
-    end else if (read_issue) begin
-      found_next_q <= found_next_q + FindIdxW'(1);
+      found_dropped_q   <= '0;
+    end else begin
+      if (found_load) begin
+        found_num_q       <= sched_snap_find_num_f3;
+        found_exhausted_q <= sched_snap_find_exhausted_f3;
+        found_next_q      <= '0;
+      end else if (read_issue || read_skip) begin
+        found_next_q <= found_next_q + FindIdxW'(1);
+      end
+      for (int i = 0; i < FindKeys; i++) begin
+        if (found_load) begin
+          found_dropped_q[i] <= snooped(side_hit[side_q], egress_snap_change_key,
+                                        sched_snap_find_keys_f3[i]);
+        end else if (snooped(side_hit[side_q], egress_snap_change_key, found_keys_q[i])) begin
+          found_dropped_q[i] <= 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == WalkFindWait) && sched_snap_find_valid_f3) begin
-      found_keys_q <= sched_snap_find_keys_f3;
-    end
+    if (found_load) found_keys_q <= sched_snap_find_keys_f3;
   end
 
   // Overflow result
+  logic ovf_load;
+
+  assign ovf_load = (state_q == WalkOvfWait) && sched_snap_ovf_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ovf_num_q       <= '0;
       ovf_exhausted_q <= 1'b0;
       ovf_next_q      <= '0;
-    end else if ((state_q == WalkOvfWait) && sched_snap_ovf_valid) begin
-      ovf_num_q       <= sched_snap_ovf_result.num_levels;
-      ovf_exhausted_q <= sched_snap_ovf_result.exhausted;
-      ovf_next_q      <= '0;
-    end else if (ovf_step) begin
-      ovf_next_q <= ovf_next_q + 2'd1;
+      ovf_dropped_q   <= '0;
+    end else begin
+      if (ovf_load) begin
+        ovf_num_q       <= sched_snap_ovf_result.num_levels;
+        ovf_exhausted_q <= sched_snap_ovf_result.exhausted;
+        ovf_next_q      <= '0;
+      end else if (ovf_step) begin
+        ovf_next_q <= ovf_next_q + 2'd1;
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (ovf_load) begin
+          ovf_dropped_q[i] <= ovf_captured[i];
+        end else if (snooped(side_hit[side_q], egress_snap_change_key, ovf_levels_q[i].key)) begin
+          ovf_dropped_q[i] <= 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if ((state_q == WalkOvfWait) && sched_snap_ovf_valid) begin
+    if (ovf_load) begin
       ovf_levels_q <= {sched_snap_ovf_result.level1, sched_snap_ovf_result.level0};
     end
   end
 
-  // Reads in flight, from issue until the response is pushed
+  // Events in flight when the overflow find was issued
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reads_pending_q <= '0;
-    end else if (read_issue != key_pop) begin
-      reads_pending_q <= read_issue ? reads_pending_q + depth_t'(1) : reads_pending_q - depth_t'(1);
+      ovf_wait_q <= '0;
+    end else if (ovf_issue) begin
+      ovf_wait_q <= flight_now;
+    end else begin
+      ovf_wait_q <= wait_next(ovf_wait_q, book_record);
     end
   end
 
   // ---------------------------------------------------------------------------
   // Starvation
   // ---------------------------------------------------------------------------
-  // Records of a chunk keep the book blocked until they are queued, and the
-  // walk cannot finish before its end record is queued. After StarveCycles of
-  // waiting a record may also take slots behind a busy queue.
+  // A walk record that has waited StarveCycles may take a beat behind a busy
+  // queue, so that a long walk still ends.
   timer_t starve_q;
-  logic   starving;
   logic   urgent_q;
-
-  assign starving = (state_q != WalkIdle) && !record_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       starve_q <= '0;
       urgent_q <= 1'b0;
-    end else if (starving || (starve_q != '0) || urgent_q) begin
-      starve_q <= (starving && !urgent_q) ? starve_q + timer_t'(1) : '0;
-      urgent_q <= starving && (urgent_q || (starve_q == timer_t'(StarveCycles - 1)));
+    end else if (snap_egress_valid || (starve_q != '0) || urgent_q) begin
+      starve_q <= (snap_egress_valid && !urgent_q) ? starve_q + timer_t'(1) : '0;
+      urgent_q <= snap_egress_valid && (urgent_q || (starve_q == timer_t'(StarveCycles - 1)));
     end
   end
 
@@ -643,7 +802,7 @@ module sdw_snap
     if (!rst_n) begin
       done_q <= 1'b0;
     end else begin
-      done_q <= (state_q == WalkFinish) && (state_d == WalkIdle);
+      done_q <= (state_q == WalkFinish) && end_taken;
     end
   end
 
@@ -653,31 +812,32 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Output beat
   // ---------------------------------------------------------------------------
-  // The sequence of begin and end records is filled in by egress when the
-  // record is queued.
+  // The index and the level counts are taken as the record leaves, so that
+  // dropped levels are not counted. Egress fills in the sequence of begin
+  // and end records.
   snap_level_record_t level_beat;
   snap_mark_record_t  mark_beat;
 
   always_comb begin
     level_beat       = '0;
     level_beat.kind  = RecSnapLevel;
-    level_beat.side  = record_head.side;
+    level_beat.side  = head_ctrl.side;
     level_beat.book  = book_q;
-    level_beat.count = record_head.count;
-    level_beat.price = record_head.price;
-    level_beat.qty   = record_head.qty;
-    level_beat.index = record_head.index;
+    level_beat.count = head_data.count;
+    level_beat.price = key_to_price(head_ctrl.side, head_data.key);
+    level_beat.qty   = head_data.qty;
+    level_beat.index = level_count_q[head_ctrl.side];
 
     mark_beat        = '0;
-    mark_beat.kind   = record_head.kind;
+    mark_beat.kind   = head_ctrl.kind;
     mark_beat.book   = book_q;
-    if (record_head.kind == RecSnapEnd) begin
-      mark_beat.bid_levels = record_head.index;
-      mark_beat.ask_levels = record_head.extra;
+    if (head_ctrl.kind == RecSnapEnd) begin
+      mark_beat.bid_levels = level_count_q[SideBid];
+      mark_beat.ask_levels = level_count_q[SideAsk];
     end
   end
 
-  assign snap_egress_valid = !record_empty;
-  assign snap_egress_beat  = (record_head.kind == RecSnapLevel) ? level_beat : mark_beat;
+  assign snap_egress_valid = head_ready && !head_drop;
+  assign snap_egress_beat  = (head_ctrl.kind == RecSnapLevel) ? level_beat : mark_beat;
 
 endmodule

@@ -99,8 +99,6 @@ module sdw_top
   ovf_result_t           sched_snap_ovf_result;
   logic [NumBookSides-1:0] sched_snap_anchor_valid;
   key_t [NumBookSides-1:0] sched_snap_anchor_key;
-  logic [NumBooks-1:0]   sched_snap_book_busy;
-  logic [NumBooks-1:0]   snap_sched_block;
   logic [OvfIdxW:0]      ovf_regs_high_water;
 
   // Snapshot requests
@@ -305,9 +303,7 @@ module sdw_top
     .sched_snap_ovf_valid         (sched_snap_ovf_valid),
     .sched_snap_ovf_result        (sched_snap_ovf_result),
     .sched_snap_anchor_valid      (sched_snap_anchor_valid),
-    .sched_snap_anchor_key        (sched_snap_anchor_key),
-    .sched_snap_book_busy         (sched_snap_book_busy),
-    .snap_sched_block             (snap_sched_block)
+    .sched_snap_anchor_key        (sched_snap_anchor_key)
   );
 
   sdw_ovf u_ovf (
@@ -392,6 +388,7 @@ module sdw_top
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
     .ingress_egress_start         (ingress_egress_start),
+    .ingress_egress_book          (ingress_ordtab_event_s0.book),
     .egress_ingress_room          (egress_ingress_room),
     .m_axis_tvalid                (m_axis_tvalid),
     .m_axis_tready                (m_axis_tready),
@@ -402,8 +399,7 @@ module sdw_top
     .regs_egress_snap_book        (regs_egress_snap_book),
     .egress_regs_snap_busy        (egress_regs_snap_busy),
     .egress_regs_snap_done        (egress_regs_snap_done),
-    .snap_sched_block             (snap_sched_block),
-    .sched_snap_book_busy         (sched_snap_book_busy),
+    .sched_snap_side_busy         (sched_snap_side_busy),
     .sched_snap_anchor_valid      (sched_snap_anchor_valid),
     .sched_snap_anchor_key        (sched_snap_anchor_key),
     .snap_sched_find_valid        (snap_sched_find_valid),

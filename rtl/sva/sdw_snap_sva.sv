@@ -1,5 +1,5 @@
 // =============================================================================
-// sdw_snap_sva.sv : snapshot walk ordering and quiescence checker
+// sdw_snap_sva.sv : snapshot walk ordering and record queue checker
 // =============================================================================
 
 // The checker samples rst_n as data, while the design uses it as an
@@ -8,38 +8,45 @@
 module sdw_snap_sva
   import sdw_pkg::*;
 (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        snap_regs_busy,
-    input logic                        snap_regs_done,
-    input logic         [NumBooks-1:0] snap_sched_block,
-    input logic         [NumBooks-1:0] sched_snap_book_busy,
-    input book_t                       book_q,
-    input logic                        side_q,
-    input logic                        snap_sched_find_valid,
-    input book_side_t                  snap_sched_find_side,
-    input logic                        sched_snap_find_valid_f3,
-    input logic         [         2:0] sched_snap_find_num_f3,
-    input logic                        sched_snap_find_exhausted_f3,
-    input logic                        snap_sched_read_valid,
-    input book_side_t                  snap_sched_read_side,
-    input logic                        snap_sched_ovf_valid,
-    input book_side_t                  snap_sched_ovf_side,
-    input logic                        start_walk,
-    input logic                        read_record,
-    input logic                        ovf_record,
-    input logic                        end_record,
-    input logic                        read_issue,
-    input logic                        ovf_step,
-    input key_t                        snap_sched_read_key,
-    input key_t                        ovf_level_key,
-    input logic                        cursor_valid_q,
-    input key_t                        cursor_key_q,
-    input logic                        ended_q,
-    input logic                        record_empty,
-    input logic         [         2:0] reads_pending_q,
-    input logic                        egress_snap_take,
-    input record_kind_e                record_head_kind
+    input logic               clk,
+    input logic               rst_n,
+    input logic               snap_regs_busy,
+    input logic               snap_regs_done,
+    input book_t              book_q,
+    input logic               side_q,
+    input logic               walk_busy,
+    input logic               ended_q,
+    input logic               snap_sched_find_valid,
+    input book_side_t         snap_sched_find_side,
+    input logic               sched_snap_find_valid_f3,
+    input logic         [2:0] sched_snap_find_num_f3,
+    input logic               sched_snap_find_exhausted_f3,
+    input logic               snap_sched_read_valid,
+    input book_side_t         snap_sched_read_side,
+    input logic               snap_sched_ovf_valid,
+    input book_side_t         snap_sched_ovf_side,
+    input logic               start_walk,
+    input logic               read_issue,
+    input logic               ovf_step,
+    input logic               end_push,
+    input key_t               snap_sched_read_key,
+    input key_t               ovf_level_key,
+    input logic               cursor_valid_q,
+    input key_t               cursor_key_q,
+    input logic         [2:0] count_q,
+    input logic               slots_empty,
+    input logic               head_ready,
+    input logic               head_dropped,
+    input record_kind_e       head_kind,
+    input logic               book_record,
+    input logic               clear_seen,
+    input logic               egress_snap_start_valid,
+    input book_t              egress_snap_start_book,
+    input logic               egress_snap_record_valid,
+    input book_t              egress_snap_record_book,
+    input logic         [NumBooks-1:0][4:0] flight_q,
+    input logic               snap_egress_valid,
+    input logic               egress_snap_take
 );
 
   default clocking @(posedge clk);
@@ -48,27 +55,16 @@ module sdw_snap_sva
   default disable iff (!rst_n);
 
   // ---------------------------------------------------------------------------
-  // Block
-  // ---------------------------------------------------------------------------
-  a_block_busy :
-  assert property (snap_sched_block != '0 |-> snap_regs_busy);
-
-  a_block_one_book :
-  assert property (snap_sched_block == '0 || snap_sched_block == (NumBooks'(1) << book_q));
-
-  // Records of a chunk are queued before its book runs again
-  a_block_drained :
-  assert property ($fell(|snap_sched_block) |-> record_empty && reads_pending_q == '0);
-
-  // ---------------------------------------------------------------------------
   // Store access
   // ---------------------------------------------------------------------------
+  // No request goes out while a slide or held write of the walked side is
+  // pending, or after a clear ended the walk
   logic request;
 
   assign request = snap_sched_find_valid || snap_sched_read_valid || snap_sched_ovf_valid;
 
-  a_request_quiet :
-  assert property (request |-> snap_sched_block[book_q] && !sched_snap_book_busy[book_q]);
+  a_request_settled :
+  assert property (request |-> snap_regs_busy && !walk_busy && !ended_q);
 
   a_find_side :
   assert property (snap_sched_find_valid |-> snap_sched_find_side == book_side(book_q, side_q));
@@ -96,33 +92,63 @@ module sdw_snap_sva
   assert property (ovf_step && cursor_valid_q |-> $signed(ovf_level_key) > $signed(cursor_key_q));
 
   // ---------------------------------------------------------------------------
-  // Records
+  // Record queue
   // ---------------------------------------------------------------------------
   logic open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open_q <= 1'b0;
-    end else if (start_walk || end_record) begin
+    end else if (start_walk || end_push) begin
       open_q <= start_walk;
     end
   end
 
-  a_push_one :
-  assert property ($onehot0({start_walk, read_record, ovf_record, end_record}));
+  a_alloc_one :
+  assert property ($onehot0({start_walk, read_issue, ovf_step, end_push}));
 
   a_one_walk :
-  assert property (start_walk |-> !open_q && !snap_regs_busy);
+  assert property (start_walk |-> !open_q && !snap_regs_busy && count_q == '0);
 
   a_level_open :
-  assert property (read_record || ovf_record |-> open_q && !ended_q);
+  assert property (read_issue || ovf_step |-> open_q && !ended_q);
 
   a_end_open :
-  assert property (end_record |-> open_q);
+  assert property (end_push |-> open_q);
+
+  a_queue_bound :
+  assert property (count_q <= 3'd4);
+
+  a_slots_queued :
+  assert property (!slots_empty |-> count_q != '0);
+
+  // A walk record never leaves in the cycle an event record of its book is
+  // queued, so a snoop hit and a take never meet on the head
+  a_take_alone :
+  assert property (egress_snap_take |-> !book_record && !clear_seen);
+
+  // ---------------------------------------------------------------------------
+  // Events in flight
+  // ---------------------------------------------------------------------------
+  // Every record follows the start of its event
+  a_flight_record :
+  assert property (egress_snap_record_valid |->
+                   flight_q[egress_snap_record_book] != '0 ||
+                   (egress_snap_start_valid && egress_snap_start_book == egress_snap_record_book));
+
+  a_flight_start :
+  assert property (egress_snap_start_valid |-> flight_q[egress_snap_start_book] != '1);
+
+  a_take_valid :
+  assert property (egress_snap_take |-> snap_egress_valid);
+
+  a_no_dropped_out :
+  assert property (snap_egress_valid |-> head_ready &&
+                   !(head_kind == RecSnapLevel && head_dropped));
 
   a_done_after_end :
   assert property (snap_regs_done |-> $past(
-      egress_snap_take && record_head_kind == RecSnapEnd
+      egress_snap_take && head_kind == RecSnapEnd
   ) && !snap_regs_busy);
 
 endmodule
@@ -133,10 +159,10 @@ bind sdw_snap sdw_snap_sva u_sdw_snap_sva (
     .rst_n                       (rst_n),
     .snap_regs_busy              (snap_regs_busy),
     .snap_regs_done              (snap_regs_done),
-    .snap_sched_block            (snap_sched_block),
-    .sched_snap_book_busy        (sched_snap_book_busy),
     .book_q                      (book_q),
     .side_q                      (side_q),
+    .walk_busy                   (walk_busy),
+    .ended_q                     (ended_q),
     .snap_sched_find_valid       (snap_sched_find_valid),
     .snap_sched_find_side        (snap_sched_find_side),
     .sched_snap_find_valid_f3    (sched_snap_find_valid_f3),
@@ -147,18 +173,25 @@ bind sdw_snap sdw_snap_sva u_sdw_snap_sva (
     .snap_sched_ovf_valid        (snap_sched_ovf_valid),
     .snap_sched_ovf_side         (snap_sched_ovf_side),
     .start_walk                  (start_walk),
-    .read_record                 (read_record),
-    .ovf_record                  (ovf_record),
-    .end_record                  (end_record),
     .read_issue                  (read_issue),
     .ovf_step                    (ovf_step),
+    .end_push                    (end_push),
     .snap_sched_read_key         (snap_sched_read_key),
     .ovf_level_key               (ovf_level.key),
     .cursor_valid_q              (cursor_valid_q),
     .cursor_key_q                (cursor_key_q),
-    .ended_q                     (ended_q),
-    .record_empty                (record_empty),
-    .reads_pending_q             (reads_pending_q),
-    .egress_snap_take            (egress_snap_take),
-    .record_head_kind            (record_head.kind)
+    .count_q                     (count_q),
+    .slots_empty                 (slots_empty),
+    .head_ready                  (head_ready),
+    .head_dropped                (head_ctrl.dropped),
+    .head_kind                   (head_ctrl.kind),
+    .book_record                 (book_record),
+    .clear_seen                  (clear_seen),
+    .egress_snap_start_valid     (egress_snap_start_valid),
+    .egress_snap_start_book      (egress_snap_start_book),
+    .egress_snap_record_valid    (egress_snap_record_valid),
+    .egress_snap_record_book     (egress_snap_record_book),
+    .flight_q                    (flight_q),
+    .snap_egress_valid           (snap_egress_valid),
+    .egress_snap_take            (egress_snap_take)
 );

@@ -182,9 +182,7 @@ module tb_levelpipe;
     .sched_snap_ovf_valid         (),
     .sched_snap_ovf_result        (),
     .sched_snap_anchor_valid      (),
-    .sched_snap_anchor_key        (),
-    .sched_snap_book_busy         (),
-    .snap_sched_block             ('0)
+    .sched_snap_anchor_key        ()
   );
 
   sdw_ovf u_ovf (

@@ -27,7 +27,7 @@ for seed in 1 2 3 4; do
   timeout 900 "$build/obj/tb_snap" +verilator+rand+reset+2 +verilator+seed+$seed \
     +seed=$seed >"$log" 2>&1
   status=$?
-  grep -E '^(quiet|delays|traffic|full_rate|backpressure|after_reset|snap):' "$log" |
+  grep -E '^(quiet|delays|traffic|full_rate|walked_rate|backpressure|after_reset|snap):' "$log" |
     sed "s/^/seed $seed /"
   grep -E '^(ERROR|%Error)' "$log" | head -n 8 | sed "s/^/seed $seed /"
   line=$(grep -E "^snap: seed $seed: [0-9]+ passed, [0-9]+ failed$" "$log")

@@ -5,7 +5,6 @@
 module tb_snap;
   import sdw_pkg::*;
 
-  localparam int unsigned ChunkLevels = 8;
   localparam longint Window = longint'(WindowKeys);
   localparam int unsigned EventLatency = 6;
   localparam int unsigned WalkTimeout = 200000;
@@ -38,8 +37,7 @@ module tb_snap;
   book_t                             snap_book;
   logic                              snap_busy;
   logic                              snap_done;
-  logic           [    NumBooks-1:0] snap_block;
-  logic           [    NumBooks-1:0] book_busy;
+  logic           [NumBookSides-1:0] side_busy;
   logic           [NumBookSides-1:0] anchor_valid;
   key_t           [NumBookSides-1:0] anchor_key;
   logic                              find_valid;
@@ -66,15 +64,13 @@ module tb_snap;
 
   assign ingress_egress_start = start_wanted && egress_ingress_room;
 
-  sdw_egress #(
-      .SnapChunkLevels(ChunkLevels),
-      .SnapRestCycles (16)
-  ) dut (
+  sdw_egress dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
       .sched_egress_valid_s6       (sched_egress_valid_s6),
       .sched_egress_done_s6        (sched_egress_done_s6),
       .ingress_egress_start        (ingress_egress_start),
+      .ingress_egress_book         (start_book),
       .egress_ingress_room         (egress_ingress_room),
       .m_axis_tvalid               (m_axis_tvalid),
       .m_axis_tready               (m_axis_tready),
@@ -85,8 +81,7 @@ module tb_snap;
       .regs_egress_snap_book       (snap_book),
       .egress_regs_snap_busy       (snap_busy),
       .egress_regs_snap_done       (snap_done),
-      .snap_sched_block            (snap_block),
-      .sched_snap_book_busy        (book_busy),
+      .sched_snap_side_busy        (side_busy),
       .sched_snap_anchor_valid     (anchor_valid),
       .sched_snap_anchor_key       (anchor_key),
       .snap_sched_find_valid       (find_valid),
@@ -127,6 +122,7 @@ module tb_snap;
   bit     side_anchored[NumBookSides];
   longint side_anchor  [NumBookSides];
   int     slide_wait   [    NumBooks];
+  int     held_wait    [NumBookSides];
   longint book_base    [    NumBooks];
 
   function automatic longint key_long(key_t key);
@@ -216,8 +212,10 @@ module tb_snap;
     end
   endfunction
 
-  // Anchors seen by the walk
-  always_comb begin
+  // Anchors seen by the walk. The model changes them at the rising edge, so
+  // they are driven at the falling edge to keep the design's flops out of
+  // the race.
+  always @(negedge clk) begin
     for (int bs = 0; bs < NumBookSides; bs++) begin
       anchor_valid[bs] = side_anchored[bs];
       anchor_key[bs]   = key_t'(side_anchor[bs]);
@@ -227,13 +225,9 @@ module tb_snap;
   // ---------------------------------------------------------------------------
   // Event traffic
   // ---------------------------------------------------------------------------
-  // An event changes the store when its record leaves the scheduler model,
-  // so a walk that reads while the book is quiet sees every earlier record.
-  typedef struct {
-    int     book;
-    longint due;
-  } flight_s;
-
+  // An event writes the store 0 to 2 cycles before its record leaves the
+  // scheduler model, so a read can see an event whose record is still to
+  // come.
   typedef struct {
     bit          clear;
     bit          change;
@@ -245,11 +239,20 @@ module tb_snap;
     longint      out_due;
   } effect_s;
 
+  typedef struct {
+    int          book;
+    longint      write_due;
+    longint      due;
+    bit          written;
+    event_done_t done;
+    effect_s     fx;
+  } flight_s;
+
   flight_s     flights           [       $];
   effect_s     effects           [NumBooks] [$];
-  int          inflight          [NumBooks];
   int unsigned book_seq          [NumBooks];
-  logic        block_seen        [NumBooks];
+  int          busy_age          [NumBookSides];
+  bit          reported          [NumBookSides] [longint];
   longint      cycle;
   int          phase_even;
 
@@ -261,6 +264,8 @@ module tb_snap;
   int          single_percent;
   int          ready_percent;
   int          ovf_ready_percent;
+  int          held_percent;
+  int          aim_percent;
 
   int          seed;
   bit          debug;
@@ -299,12 +304,28 @@ module tb_snap;
     end
 
     side = $urandom_range(1);
+    if (aimed(book)) side = int'(dut.u_snap.side_q);
     bs = 2 * book + side;
     done.side = side[0];
     fx.change = 1;
     fx.side = side;
     fx.beats = 2;
-    if (side_anchored[bs] && real_levels(bs) != 0 && $urandom_range(1) == 0) begin
+    if (aimed(book) && aim_key(bs, fx.key)) begin
+      // Aimed at the level being read, or just ahead of the walk's cursor
+      if (store[bs].exists(fx.key) && store[bs][fx.key].count != 0) begin
+        if ($urandom_range(1) == 0) begin
+          fx.level = '{qty: 0, count: 0};
+          done.ev.event_type = EvDelete;
+        end else begin
+          fx.level = '{qty: 64'($urandom_range(100000, 1)), count: $urandom_range(40, 1)};
+          done.ev.event_type = EvModify;
+        end
+      end else begin
+        fx.level = '{qty: 64'($urandom_range(100000, 1)), count: $urandom_range(40, 1)};
+        done.ev.event_type = EvAdd;
+      end
+      aimed_events++;
+    end else if (side_anchored[bs] && real_levels(bs) != 0 && $urandom_range(1) == 0) begin
       longint keys[$];
       foreach (store[bs][k]) if (store[bs][k].count != 0) keys.push_back(k);
       fx.key = keys[$urandom_range(keys.size()-1)];
@@ -334,7 +355,29 @@ module tb_snap;
     done.change0.count = count_t'(fx.level.count);
 
     if ($urandom_range(99) < slide_percent) slide_wait[book] = $urandom_range(24, 2);
+    if ($urandom_range(99) < held_percent) held_wait[bs] = $urandom_range(8, 2);
     return done;
+  endfunction
+
+  // Events of the walked book aimed at the walk's current position
+  int aimed_events;
+
+  function automatic bit aimed(int book);
+    return walk_active && (book == walk_book) && dut.u_snap.snap_regs_busy &&
+        ($urandom_range(99) < aim_percent);
+  endfunction
+
+  function automatic bit aim_key(int bs, output longint key);
+    key = 0;
+    if (!side_anchored[bs] || (bs % 2) != int'(dut.u_snap.side_q)) return 0;
+    if (dut.snap_sched_read_valid && $urandom_range(1) == 0) begin
+      key = key_long(dut.snap_sched_read_key);
+    end else if (dut.u_snap.cursor_valid_q) begin
+      key = key_long(dut.u_snap.cursor_key_q) + longint'($urandom_range(3, 1));
+    end else begin
+      return 0;
+    end
+    return key > side_anchor[bs];
   endfunction
 
   // A slide moves the anchor of each side of the book to any step below its
@@ -385,16 +428,16 @@ module tb_snap;
     walk_errors++;
   endfunction
 
-  function automatic void check_quiet(string what, book_side_t side);
+  // A request may meet a slide or held write only in the first cycle the
+  // busy flag is high, because the walk sees the flag through a flop
+  function automatic void check_request(string what, book_side_t side);
     int book = int'(side) / 2;
     if (!walk_active || book != walk_book) begin
       fail($sformatf("%s of book side %0d outside the walk of book %0d", what, side, walk_book));
     end
-    if (!block_seen[book] || inflight[book] != 0 || slide_wait[book] != 0) begin
-      fail($sformatf("%s of book %0d while the book is busy", what, book));
-    end
-    if (!side_anchored[side]) begin
-      fail($sformatf("%s of book side %0d with no anchor", what, side));
+    if (busy_age[side] >= 2) begin
+      fail($sformatf("%s of book side %0d %0d cycles into a slide or held write", what, side,
+                     busy_age[side]));
     end
   endfunction
 
@@ -408,7 +451,10 @@ module tb_snap;
       if (k >= anchor && k < anchor + Window && (k - anchor) > start) hits.push_back(k);
     end
     hits = sorted_keys(hits);
-    for (int i = 0; i < hits.size() && i < 4; i++) back.keys[i] = key_t'(hits[i]);
+    for (int i = 0; i < hits.size() && i < 4; i++) begin
+      back.keys[i] = key_t'(hits[i]);
+      reported[side][hits[i]] = 1;
+    end
     back.num = (hits.size() > 4) ? 3'd4 : 3'(hits.size());
     back.exhausted = hits.size() <= 4;
     return back;
@@ -419,10 +465,13 @@ module tb_snap;
     longint     k = key_long(key);
     longint     anchor = side_anchor[side];
     back = '{due: 0, qty: '0, count: '0};
-    if (k < anchor || k >= anchor + Window) begin
-      fail($sformatf("level read of key %0d outside the window at %0d", k, anchor));
-    end else if (!store[side].exists(k)) begin
+    if (!reported[side].exists(k)) begin
       fail($sformatf("level read of key %0d that find-next never reported", k));
+    end else if (!store[side].exists(k)) begin
+      // A level removed since its find reads as count 0
+      ghost_reads++;
+    end else if (k < anchor || k >= anchor + Window) begin
+      fail($sformatf("level read of key %0d outside the window at %0d", k, anchor));
     end else begin
       back.qty   = qty_t'(store[side][k].qty);
       back.count = count_t'(store[side][k].count);
@@ -692,9 +741,10 @@ module tb_snap;
   // ---------------------------------------------------------------------------
   // Cycle model
   // ---------------------------------------------------------------------------
-  int     block_cycles;
-  int     block_longest;
   int     done_pulses;
+  longint walk_cycles_total;
+  longint walk_cycles_most;
+  int     walks_timed;
   int     walk_starts;
   int     walks_aborted;
   bit     walk_done_seen;
@@ -705,6 +755,9 @@ module tb_snap;
         "snap: %0d levels sent, %0d from overflow, %0d ghost reads, %0d finds, %0d walks cut by a clear",
         level_records, ovf_levels, ghost_reads, find_count, walks_cleared);
     if (errors != 0 && walks_failed == 0) walks_failed = 1;
+    $display("snap: %0d events aimed at the walk, walks took %0d cycles on average, %0d at most",
+             aimed_events, walks_timed != 0 ? walk_cycles_total / walks_timed : 0,
+             walk_cycles_most);
     $display("snap: seed %0d: %0d passed, %0d failed", seed, walks_passed, walks_failed);
   endfunction
 
@@ -720,9 +773,7 @@ module tb_snap;
       ovf_queue.delete();
       for (int b = 0; b < NumBooks; b++) begin
         effects[b].delete();
-        inflight[b]   = 0;
-        block_seen[b] = 0;
-        last_seq[b]   = 0;
+        last_seq[b] = 0;
       end
       sync_truth();
       in_walk = 0;
@@ -737,16 +788,12 @@ module tb_snap;
       read_back_valid <= 1'b0;
       ovf_back_valid <= 1'b0;
       m_axis_tready <= 1'b0;
-      book_busy <= '0;
+      side_busy <= '0;
+      for (int bs = 0; bs < NumBookSides; bs++) busy_age[bs] = 0;
     end else begin
       // Output beats
       if (m_axis_tvalid && m_axis_tready) take_beat(m_axis_tdata, m_axis_tlast);
-      if (snap_block != '0) begin
-        block_cycles++;
-        if (block_cycles > block_longest) block_longest = block_cycles;
-      end else begin
-        block_cycles = 0;
-      end
+      for (int bs = 0; bs < NumBookSides; bs++) busy_age[bs] = side_busy[bs] ? busy_age[bs] + 1 : 0;
       if (dut.snap_urgent) begin
         last_urgent = cycle;
         urgent_cycles++;
@@ -759,11 +806,16 @@ module tb_snap;
         walk_started_at = cycle;
         walk_done_seen = 0;
         walk_starts++;
+        reported[2*walk_book].delete();
+        reported[2*walk_book+1].delete();
       end
       if (snap_done) begin
         if (!walk_active) fail("done pulse with no walk");
         done_pulses++;
         walk_done_seen = 1;
+        walks_timed++;
+        walk_cycles_total += cycle - walk_started_at;
+        if (cycle - walk_started_at > walk_cycles_most) walk_cycles_most = cycle - walk_started_at;
       end
       if (walk_active && !in_walk && begin_seen && !snap_busy) walk_active = 0;
       if (walk_active && cycle - walk_started_at > WalkTimeout) begin
@@ -774,15 +826,19 @@ module tb_snap;
 
       // Event started in the last cycle
       if (ingress_egress_start) begin
-        flights.push_back('{book: start_book, due: cycle + EventLatency - 1 + $urandom_range(1)});
-        inflight[start_book]++;
+        automatic flight_s flight;
+        flight.book = start_book;
+        flight.due = cycle + EventLatency - 1 + $urandom_range(1);
+        flight.write_due = flight.due - $urandom_range(2);
+        flight.written = 0;
+        flights.push_back(flight);
         events_started++;
       end
 
       // Store requests taken in the last cycle
       if (find_valid && find_ready) begin
         find_back_s back;
-        check_quiet("find-next", find_side);
+        check_request("find-next", find_side);
         back = answer_find(find_side, find_key);
         if (debug) begin
           $display("DEBUG %0d find side %0d after %0d anchor %0d: %0d keys %0d exhausted", cycle,
@@ -795,7 +851,7 @@ module tb_snap;
       end
       if (read_valid && read_ready) begin
         read_back_s back;
-        check_quiet("level read", read_side);
+        check_request("level read", read_side);
         back = answer_read(read_side, read_key);
         if (debug) $display("DEBUG %0d read side %0d key %0d", cycle, read_side, $signed(read_key));
         back.due = cycle + $urandom_range(2);
@@ -804,7 +860,7 @@ module tb_snap;
       end
       if (ovf_valid && ovf_ready) begin
         ovf_back_s back;
-        check_quiet("overflow find", ovf_side);
+        check_request("overflow find", ovf_side);
         back = answer_ovf(ovf_side, ovf_key);
         if (debug)
           $display(
@@ -853,23 +909,26 @@ module tb_snap;
       read_ready <= ($urandom_range(99) < ready_percent);
       ovf_ready <= ($urandom_range(99) < ovf_ready_percent);
 
-      // Record of the oldest event in flight
+      // Store writes in order of start, then the record of the oldest event
+      foreach (flights[i]) begin
+        if (flights[i].written) continue;
+        if (flights[i].write_due > cycle) break;
+        flights[i].done = emit(flights[i].book, flights[i].fx);
+        flights[i].written = 1;
+      end
       sched_egress_valid_s6 <= 1'b0;
-      if (flights.size() != 0 && flights[0].due <= cycle) begin
-        automatic flight_s     flight = flights.pop_front();
-        automatic effect_s     fx;
-        automatic event_done_t done = emit(flight.book, fx);
+      if (flights.size() != 0 && flights[0].written && flights[0].due <= cycle) begin
+        automatic flight_s flight = flights.pop_front();
         sched_egress_valid_s6 <= 1'b1;
-        sched_egress_done_s6  <= done;
-        inflight[flight.book]--;
+        sched_egress_done_s6  <= flight.done;
         // With m_axis_tready high, beat 0 leaves two cycles after its record
         // unless earlier event beats are ahead of it
         if (check_latency) begin
           if (reference_next < cycle + 2) reference_next = cycle + 2;
-          fx.out_due = reference_next;
-          reference_next += fx.beats;
+          flight.fx.out_due = reference_next;
+          reference_next += flight.fx.beats;
         end
-        effects[flight.book].push_back(fx);
+        effects[flight.book].push_back(flight.fx);
       end
 
       // Slides
@@ -880,10 +939,10 @@ module tb_snap;
         end
       end
 
-      // Busy counts an event from the cycle after its start until its record
-      for (int b = 0; b < NumBooks; b++) begin
-        book_busy[b] <= (inflight[b] != 0) || (slide_wait[b] != 0);
-        block_seen[b] = snap_block[b];
+      // A side is busy while its book slides or it has a held write
+      for (int bs = 0; bs < NumBookSides; bs++) begin
+        if (held_wait[bs] != 0) held_wait[bs]--;
+        side_busy[bs] <= (slide_wait[bs/2] != 0) || (held_wait[bs] != 0);
       end
 
       // Next start, on even cycles only
@@ -897,10 +956,8 @@ module tb_snap;
         ) < walk_book_percent) ? walk_book : $urandom_range(
             NumBooks - 1
         );
-        if (!block_seen[book]) begin
-          start_wanted <= 1'b1;
-          start_book   <= book;
-        end
+        start_wanted <= 1'b1;
+        start_book   <= book;
       end
       m_axis_tready <= ($urandom_range(99) < tready_percent);
     end
@@ -949,6 +1006,17 @@ module tb_snap;
              walks_failed - failed_before);
   endtask
 
+  // The reference assumes an empty output queue, so the input pauses until
+  // the queue has drained
+  task automatic start_latency_check();
+    int rate = event_percent;
+    event_percent = 0;
+    repeat (40) @(posedge clk);
+    reference_next = 0;
+    check_latency  = 1;
+    event_percent  = rate;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Phases
   // ---------------------------------------------------------------------------
@@ -967,8 +1035,10 @@ module tb_snap;
     $display("snap: seed %0d", seed);
     errors = 0;
     walks_aborted = 0;
-    block_cycles = 0;
-    block_longest = 0;
+    aimed_events = 0;
+    walk_cycles_total = 0;
+    walk_cycles_most = 0;
+    walks_timed = 0;
     cycle = 0;
     phase_even = 0;
     last_urgent = -1000;
@@ -977,6 +1047,7 @@ module tb_snap;
       book_seq[b]   = $urandom;
       slide_wait[b] = 0;
     end
+    for (int bs = 0; bs < NumBookSides; bs++) held_wait[bs] = 0;
     event_percent = 0;
     walk_book_percent = 0;
     clear_permille = 0;
@@ -985,6 +1056,8 @@ module tb_snap;
     ready_percent = 100;
     ovf_ready_percent = 100;
     tready_percent = 100;
+    held_percent = 0;
+    aim_percent = 0;
     check_latency = 0;
     populate();
 
@@ -1005,6 +1078,8 @@ module tb_snap;
     walk_book_percent = 50;
     clear_permille = 6;
     slide_percent = 10;
+    held_percent = 5;
+    aim_percent = 30;
     tready_percent = 85;
     run_walks(30, "traffic");
 
@@ -1014,22 +1089,39 @@ module tb_snap;
     clear_permille = 2;
     tready_percent = 100;
     ready_percent = 70;
-    repeat (40) @(posedge clk);
-    reference_next = 0;
-    check_latency  = 1;
+    start_latency_check();
     run_walks(20, "full_rate");
     check_latency = 0;
     repeat (60) @(posedge clk);
     $display("full_rate: %0d event records delayed behind a starved walk, %0d urgent cycles",
              delayed_records, urgent_cycles);
-    $display("full_rate: longest chunk held its book %0d cycles", block_longest);
-    block_longest = 0;
+
+    // Every event on the walked book at the full rate, many aimed at the
+    // walk's position, with slides, held writes and slow store ports
+    walk_book_percent = 100;
+    clear_permille = 1;
+    slide_percent = 4;
+    held_percent = 4;
+    aim_percent = 40;
+    ready_percent = 50;
+    ovf_ready_percent = 40;
+    start_latency_check();
+    run_walks(20, "walked_rate");
+    check_latency = 0;
+    repeat (60) @(posedge clk);
+    $display("walked_rate: %0d event records delayed behind a starved walk, %0d urgent cycles",
+             delayed_records, urgent_cycles);
+    walk_book_percent = 30;
+    slide_percent = 10;
+    held_percent = 5;
+    aim_percent = 30;
+    ready_percent = 70;
+    ovf_ready_percent = 100;
 
     // Heavy output backpressure starves the walk
     tready_percent = 30;
     single_percent = 10;
     run_walks(10, "backpressure");
-    $display("backpressure: longest chunk held its book %0d cycles", block_longest);
 
     // Reset in the middle of a walk, then a start in the first cycle after it
     tready_percent = 90;
