@@ -13,7 +13,7 @@ module sdw_egress
 
     input  logic  ingress_egress_start,
     input  book_t ingress_egress_book,
-    output logic egress_ingress_room,
+    output logic  egress_ingress_room,
 
     output logic             m_axis_tvalid,
     input  logic             m_axis_tready,
@@ -29,9 +29,9 @@ module sdw_egress
     output logic  egress_regs_snap_done,
 
     // Snapshot access to the book
-    input  logic [NumBookSides-1:0] sched_snap_side_busy,
-    input  logic [NumBookSides-1:0] sched_snap_anchor_valid,
-    input  key_t [NumBookSides-1:0] sched_snap_anchor_key,
+    input logic [NumBookSides-1:0] sched_snap_side_busy,
+    input logic [NumBookSides-1:0] sched_snap_anchor_valid,
+    input key_t [NumBookSides-1:0] sched_snap_anchor_key,
 
     output logic             snap_sched_find_valid,
     output book_side_t       snap_sched_find_side,
@@ -213,8 +213,8 @@ module sdw_egress
   logic                           snap_hold;
   snap_mark_record_t              snap_mark;
 
-  logic [1:0] snap_change_valid;
-  key_t [1:0] snap_change_key;
+  logic              [       1:0] snap_change_valid;
+  key_t              [       1:0] snap_change_key;
 
   assign snap_change_valid = {applied && change1.valid, applied && change0.valid};
   assign snap_change_key   = {change1.key, change0.key};

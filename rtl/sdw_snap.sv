@@ -21,14 +21,14 @@ module sdw_snap
     output logic  snap_regs_done,
 
     // Event starts, and event records queued by egress
-    input logic             egress_snap_start_valid,
-    input book_t            egress_snap_start_book,
-    input logic             egress_snap_record_valid,
-    input book_t            egress_snap_record_book,
-    input logic             egress_snap_record_side,
-    input logic             egress_snap_record_clear,
-    input logic       [1:0] egress_snap_change_valid,
-    input key_t       [1:0] egress_snap_change_key,
+    input logic        egress_snap_start_valid,
+    input book_t       egress_snap_start_book,
+    input logic        egress_snap_record_valid,
+    input book_t       egress_snap_record_book,
+    input logic        egress_snap_record_side,
+    input logic        egress_snap_record_clear,
+    input logic  [1:0] egress_snap_change_valid,
+    input key_t  [1:0] egress_snap_change_key,
 
     // Walk records
     output logic             snap_egress_valid,
@@ -122,45 +122,45 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Walk registers
   // ---------------------------------------------------------------------------
-  walk_state_e                          state_q;
-  walk_state_e                          state_d;
-  book_t                                book_q;
-  logic                                 side_q;
-  logic                                 cursor_valid_q;
-  key_t                                 cursor_key_q;
-  logic                                 anchor_valid_q;
-  key_t                                 anchor_key_q;
-  logic        [    NumBookSides-1:0] busy_q;
-  logic                                 disturbed_q;
-  key_t                                 search_key_q;
-  timer_t                               timer_q;
-  logic                                 ended_q;
-  logic                                 begin_sent_q;
-  index_t      [                 1:0] level_count_q;
-  logic                                 done_q;
+  walk_state_e                    state_q;
+  walk_state_e                    state_d;
+  book_t                          book_q;
+  logic                           side_q;
+  logic                           cursor_valid_q;
+  key_t                           cursor_key_q;
+  logic                           anchor_valid_q;
+  key_t                           anchor_key_q;
+  logic        [NumBookSides-1:0] busy_q;
+  logic                           disturbed_q;
+  key_t                           search_key_q;
+  timer_t                         timer_q;
+  logic                           ended_q;
+  logic                           begin_sent_q;
+  index_t      [             1:0] level_count_q;
+  logic                           done_q;
 
-  logic        [        FindIdxW-1:0] found_num_q;
-  logic                                 found_exhausted_q;
-  key_t        [        FindKeys-1:0] found_keys_q;
-  logic        [        FindKeys-1:0] found_dropped_q;
-  logic        [        FindIdxW-1:0] found_next_q;
+  logic        [    FindIdxW-1:0] found_num_q;
+  logic                           found_exhausted_q;
+  key_t        [    FindKeys-1:0] found_keys_q;
+  logic        [    FindKeys-1:0] found_dropped_q;
+  logic        [    FindIdxW-1:0] found_next_q;
 
-  logic        [                 1:0] ovf_num_q;
-  logic                                 ovf_exhausted_q;
-  level_t      [                 1:0] ovf_levels_q;
-  logic        [                 1:0] ovf_dropped_q;
-  logic        [                 1:0] ovf_next_q;
-  flight_t                              ovf_wait_q;
+  logic        [             1:0] ovf_num_q;
+  logic                           ovf_exhausted_q;
+  level_t      [             1:0] ovf_levels_q;
+  logic        [             1:0] ovf_dropped_q;
+  logic        [             1:0] ovf_next_q;
+  flight_t                        ovf_wait_q;
 
-  key_t        [     CaptureKeys-1:0] capture_keys_q;
-  capture_t                             capture_count_q;
-  logic                                 capture_overrun_q;
+  key_t        [ CaptureKeys-1:0] capture_keys_q;
+  capture_t                       capture_count_q;
+  logic                           capture_overrun_q;
 
-  entry_ctrl_t [      QueueDepth-1:0] entry_ctrl_q;
-  entry_data_t [      QueueDepth-1:0] entry_data_q;
-  slot_t                                head_q;
-  slot_t                                tail_q;
-  depth_t                               count_q;
+  entry_ctrl_t [  QueueDepth-1:0] entry_ctrl_q;
+  entry_data_t [  QueueDepth-1:0] entry_data_q;
+  slot_t                          head_q;
+  slot_t                          tail_q;
+  depth_t                         count_q;
 
   // ---------------------------------------------------------------------------
   // Events in flight
@@ -169,9 +169,9 @@ module sdw_snap
   // until every event of its book that was in flight at the read has queued
   // its record, so that such an event either names the level before the walk
   // record leaves or left the level alone.
-  flight_t [NumBooks-1:0] flight_q;
-  logic                   book_record;
-  flight_t                flight_now;
+  flight_t     [    NumBooks-1:0] flight_q;
+  logic                           book_record;
+  flight_t                        flight_now;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,22 +274,22 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  logic queue_room;
-  logic read_candidate;
-  key_t read_key;
-  logic read_ahead;
-  logic read_skip;
-  logic read_issue;
-  logic ovf_issue;
-  logic ovf_candidate;
-  logic ovf_step;
+  logic   queue_room;
+  logic   read_candidate;
+  key_t   read_key;
+  logic   read_ahead;
+  logic   read_skip;
+  logic   read_issue;
+  logic   ovf_issue;
+  logic   ovf_candidate;
+  logic   ovf_step;
   level_t ovf_level;
 
-  assign queue_room     = (count_q < depth_t'(QueueDepth));
-  assign read_candidate = (state_q == WalkRead) && !stop && (found_next_q < found_num_q);
-  assign read_key       = found_keys_q[found_next_q[1:0]];
-  assign read_ahead     = !cursor_valid_q || ($signed(read_key) > $signed(cursor_key_q));
-  assign read_skip      = read_candidate && !read_ahead;
+  assign queue_room            = (count_q < depth_t'(QueueDepth));
+  assign read_candidate        = (state_q == WalkRead) && !stop && (found_next_q < found_num_q);
+  assign read_key              = found_keys_q[found_next_q[1:0]];
+  assign read_ahead            = !cursor_valid_q || ($signed(read_key) > $signed(cursor_key_q));
+  assign read_skip             = read_candidate && !read_ahead;
 
   assign snap_sched_find_valid = (state_q == WalkFind) && !stop;
   assign snap_sched_find_side  = walk_side;
@@ -300,14 +300,14 @@ module sdw_snap
   assign snap_sched_read_key   = read_key;
   assign read_issue            = snap_sched_read_valid && sched_snap_read_ready;
 
-  assign snap_sched_ovf_valid = (state_q == WalkOvf) && !stop;
-  assign snap_sched_ovf_side  = walk_side;
-  assign snap_sched_ovf_key   = search_key_q;
-  assign ovf_issue            = snap_sched_ovf_valid && sched_snap_ovf_ready;
+  assign snap_sched_ovf_valid  = (state_q == WalkOvf) && !stop;
+  assign snap_sched_ovf_side   = walk_side;
+  assign snap_sched_ovf_key    = search_key_q;
+  assign ovf_issue             = snap_sched_ovf_valid && sched_snap_ovf_ready;
 
-  assign ovf_candidate = (state_q == WalkOvfPush) && !stop && (ovf_next_q < ovf_num_q);
-  assign ovf_level     = ovf_levels_q[ovf_next_q[0]];
-  assign ovf_step      = ovf_candidate && queue_room;
+  assign ovf_candidate         = (state_q == WalkOvfPush) && !stop && (ovf_next_q < ovf_num_q);
+  assign ovf_level             = ovf_levels_q[ovf_next_q[0]];
+  assign ovf_step              = ovf_candidate && queue_room;
 
   // ---------------------------------------------------------------------------
   // Overflow capture
@@ -315,7 +315,7 @@ module sdw_snap
   // An overflow find returns levels as they stood when it was issued. Keys
   // changed from that cycle until the result arrives are kept here, and a
   // result that outruns the capture is thrown away and searched again.
-  logic       capture_active;
+  logic                       capture_active;
   key_t     [CaptureKeys-1:0] capture_keys_d;
   capture_t                   capture_count_d;
   logic                       capture_overrun_d;
@@ -401,18 +401,18 @@ module sdw_snap
     end else if (end_push) begin
       alloc_ctrl.kind = RecSnapEnd;
     end else if (read_issue) begin
-      alloc_ctrl.kind    = RecSnapLevel;
-      alloc_ctrl.filled  = 1'b0;
+      alloc_ctrl.kind = RecSnapLevel;
+      alloc_ctrl.filled = 1'b0;
       alloc_ctrl.dropped = found_dropped_q[found_next_q[1:0]] || clear_seen ||
-                           snooped(side_hit[side_q], egress_snap_change_key, read_key);
+          snooped(side_hit[side_q], egress_snap_change_key, read_key);
       alloc_ctrl.wait_records = flight_now;
-      alloc_data.key     = read_key;
+      alloc_data.key = read_key;
     end else begin
-      alloc_ctrl.kind    = RecSnapLevel;
+      alloc_ctrl.kind = RecSnapLevel;
       alloc_ctrl.dropped = ovf_dropped_q[ovf_next_q[0]] || clear_seen ||
-                           snooped(side_hit[side_q], egress_snap_change_key, ovf_level.key);
+          snooped(side_hit[side_q], egress_snap_change_key, ovf_level.key);
       alloc_ctrl.wait_records = wait_next(ovf_wait_q, book_record);
-      alloc_data         = '{key: ovf_level.key, qty: ovf_level.qty, count: ovf_level.count};
+      alloc_data = '{key: ovf_level.key, qty: ovf_level.qty, count: ovf_level.count};
     end
   end
 
@@ -442,12 +442,12 @@ module sdw_snap
   assign fill = sched_snap_read_valid_r1 && !slots_empty;
 
   // A level that the walk sees pass through count 0 is not sent
-  assign head_ctrl  = entry_ctrl_q[head_q];
-  assign head_data  = entry_data_q[head_q];
+  assign head_ctrl = entry_ctrl_q[head_q];
+  assign head_data = entry_data_q[head_q];
   assign head_ready = (count_q != '0) && head_ctrl.filled && (head_ctrl.wait_records == '0);
   assign head_drop  = (count_q != '0) && head_ctrl.filled && (head_ctrl.kind == RecSnapLevel) &&
                       head_ctrl.dropped;
-  assign pop        = head_drop || egress_snap_take;
+  assign pop = head_drop || egress_snap_take;
 
   function automatic slot_t next_slot(input slot_t slot);
     return (slot == slot_t'(QueueDepth - 1)) ? '0 : slot + slot_t'(1);
@@ -462,9 +462,9 @@ module sdw_snap
     end else begin
       for (int e = 0; e < QueueDepth; e++) begin
         entry_ctrl_q[e].wait_records <= wait_next(entry_ctrl_q[e].wait_records, book_record);
-        if ((entry_ctrl_q[e].kind == RecSnapLevel) &&
-            (clear_seen || snooped(side_hit[entry_ctrl_q[e].side], egress_snap_change_key,
-                                   entry_data_q[e].key))) begin
+        if ((entry_ctrl_q[e].kind == RecSnapLevel) && (clear_seen || snooped(
+                side_hit[entry_ctrl_q[e].side], egress_snap_change_key, entry_data_q[e].key
+            ))) begin
           entry_ctrl_q[e].dropped <= 1'b1;
         end
       end
@@ -716,8 +716,8 @@ module sdw_snap
       end
       for (int i = 0; i < FindKeys; i++) begin
         if (found_load) begin
-          found_dropped_q[i] <= snooped(side_hit[side_q], egress_snap_change_key,
-                                        sched_snap_find_keys_f3[i]);
+          found_dropped_q[i] <=
+              snooped(side_hit[side_q], egress_snap_change_key, sched_snap_find_keys_f3[i]);
         end else if (snooped(side_hit[side_q], egress_snap_change_key, found_keys_q[i])) begin
           found_dropped_q[i] <= 1'b1;
         end

@@ -248,9 +248,9 @@ module tb_snap;
     effect_s     fx;
   } flight_s;
 
-  flight_s     flights           [       $];
-  effect_s     effects           [NumBooks] [$];
-  int unsigned book_seq          [NumBooks];
+  flight_s     flights           [           $];
+  effect_s     effects           [    NumBooks] [$];
+  int unsigned book_seq          [    NumBooks];
   int          busy_age          [NumBookSides];
   bit          reported          [NumBookSides] [longint];
   longint      cycle;
@@ -436,8 +436,9 @@ module tb_snap;
       fail($sformatf("%s of book side %0d outside the walk of book %0d", what, side, walk_book));
     end
     if (busy_age[side] >= 2) begin
-      fail($sformatf("%s of book side %0d %0d cycles into a slide or held write", what, side,
-                     busy_age[side]));
+      fail($sformatf(
+           "%s of book side %0d %0d cycles into a slide or held write", what, side, busy_age[side]
+           ));
     end
   endfunction
 
@@ -907,7 +908,7 @@ module tb_snap;
       end
       find_ready <= ($urandom_range(99) < ready_percent);
       read_ready <= ($urandom_range(99) < ready_percent);
-      ovf_ready <= ($urandom_range(99) < ovf_ready_percent);
+      ovf_ready  <= ($urandom_range(99) < ovf_ready_percent);
 
       // Store writes in order of start, then the record of the oldest event
       foreach (flights[i]) begin
