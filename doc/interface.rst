@@ -458,8 +458,10 @@ record of the book that names the level is queued between the read and the
 walk record, because that event record carries the level itself. A pending
 record is queued only after every event of the book that had started before
 the read has queued its record, so every event the read saw is in the stream
-ahead of the walk record. A clear of the walked book drops every pending
-record. A dropped record is not counted in the index.
+ahead of the walk record. SNAP_END waits in the same way for the events of
+the book in flight when it is formed, because the walk may have seen their
+store writes. A clear of the walked book drops every pending record. A
+dropped record is not counted in the index.
 
 Record Rules
 ------------

@@ -104,7 +104,9 @@ module sdw_snap
   } walk_state_e;
 
   // Pending walk record. A level entry is allocated when its read is issued
-  // and filled by the response.
+  // and filled by the response. SNAP_END also waits for the events in flight
+  // when it is queued, because the walk may have seen their store writes (a
+  // clear, for one) and their records must come first.
   typedef struct packed {
     record_kind_e kind;
     logic         side;
@@ -245,14 +247,20 @@ module sdw_snap
     end
   end
 
-  // A slide or held write seen at any point of a step voids the step's
-  // unread results, because levels may have changed stores
+  // A slide, a held write or an anchor change seen at any point of a step
+  // voids the step's unread results. Levels may have changed stores, and a
+  // new anchor can put another level in the slot of a key found earlier.
+  logic anchor_moved;
+
+  assign anchor_moved = (sched_snap_anchor_valid[walk_side] != anchor_valid_q) ||
+                        (anchor_valid_q && (sched_snap_anchor_key[walk_side] != anchor_key_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       disturbed_q <= 1'b0;
     end else if ((state_q == WalkIdle) || (state_q == WalkWait)) begin
       disturbed_q <= 1'b0;
-    end else if (walk_busy) begin
+    end else if (walk_busy || anchor_moved) begin
       disturbed_q <= 1'b1;
     end
   end
@@ -399,7 +407,8 @@ module sdw_snap
     if (start_walk) begin
       alloc_ctrl.kind = RecSnapBegin;
     end else if (end_push) begin
-      alloc_ctrl.kind = RecSnapEnd;
+      alloc_ctrl.kind         = RecSnapEnd;
+      alloc_ctrl.wait_records = flight_now;
     end else if (read_issue) begin
       alloc_ctrl.kind = RecSnapLevel;
       alloc_ctrl.filled = 1'b0;

@@ -227,7 +227,7 @@ module tb_snap;
   // ---------------------------------------------------------------------------
   // An event writes the store 0 to 2 cycles before its record leaves the
   // scheduler model, so a read can see an event whose record is still to
-  // come.
+  // come. A parked record leaves up to 12 cycles later still.
   typedef struct {
     bit          clear;
     bit          change;
@@ -266,6 +266,7 @@ module tb_snap;
   int          ovf_ready_percent;
   int          held_percent;
   int          aim_percent;
+  int          park_percent;
 
   int          seed;
   bit          debug;
@@ -831,6 +832,7 @@ module tb_snap;
         flight.book = start_book;
         flight.due = cycle + EventLatency - 1 + $urandom_range(1);
         flight.write_due = flight.due - $urandom_range(2);
+        if ($urandom_range(99) < park_percent) flight.due += $urandom_range(12, 1);
         flight.written = 0;
         flights.push_back(flight);
         events_started++;
@@ -1059,6 +1061,7 @@ module tb_snap;
     tready_percent = 100;
     held_percent = 0;
     aim_percent = 0;
+    park_percent = 0;
     check_latency = 0;
     populate();
 
@@ -1081,8 +1084,10 @@ module tb_snap;
     slide_percent = 10;
     held_percent = 5;
     aim_percent = 30;
+    park_percent = 5;
     tready_percent = 85;
     run_walks(30, "traffic");
+    park_percent = 0;
 
     // Full event rate with m_axis_tready high: no event record may be delayed
     event_percent = 100;
@@ -1104,6 +1109,7 @@ module tb_snap;
     slide_percent = 4;
     held_percent = 4;
     aim_percent = 40;
+    park_percent = 5;
     ready_percent = 50;
     ovf_ready_percent = 40;
     start_latency_check();
@@ -1116,6 +1122,7 @@ module tb_snap;
     slide_percent = 10;
     held_percent = 5;
     aim_percent = 30;
+    park_percent = 0;
     ready_percent = 70;
     ovf_ready_percent = 100;
 
