@@ -486,7 +486,7 @@ The figures of the walk are given in the table below.
 Figure                                           Value
 ===============================================  ===========
 Pending walk records, at most                    4
-Cycles from SNAP_BEGIN to the first search       4
+Cycles from SNAP_BEGIN to the first search, min  4
 Cycles a walk record waits before it is forced   16
 ===============================================  ===========
 
@@ -502,7 +502,8 @@ next free beat instead, and until it is queued the room offered to the input
 keeps one beat back for it. Each forced record can delay later event records
 by one cycle.
 
-Events of the walked book keep the latency bound of section 11.1.
+The walk holds no event at the input, so events of the walked book are
+delayed only as other events are, by forced walk records.
 
 Ending a Walk
 -------------
