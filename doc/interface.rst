@@ -482,13 +482,13 @@ exist, so a walk of an empty book is SNAP_BEGIN and SNAP_END.
 
 The figures of the walk are given in the table below.
 
-===============================================  ===========
-Figure                                           Value
-===============================================  ===========
-Pending walk records, at most                    4
-Cycles from SNAP_BEGIN to the first search, min  4
-Cycles a walk record waits before it is forced   16
-===============================================  ===========
+=================================================  ===========
+Figure                                             Value
+=================================================  ===========
+Pending walk records, at most                      4
+Cycles from SNAP_BEGIN to first search, at least  4
+Cycles a walk record waits before it is forced     16
+=================================================  ===========
 
 Output Priority
 ---------------
