@@ -497,13 +497,15 @@ A walk record is one beat and enters the output queue only in a cycle in
 which no event record is queued, and never takes room that a started event
 holds. It normally waits until the queue holds at most one beat and room is
 left for an event start in the same cycle, so with ``m_axis_tready`` high it
-delays no event record. A walk record that has waited 16 cycles takes the
-next free beat instead, and until it is queued the room offered to the input
-keeps one beat back for it. Each forced record can delay later event records
-by one cycle.
+delays no event record. A walk record that has waited 16 cycles while
+``m_axis_tready`` was low in at least one of those cycles takes the next free
+beat instead, and until it is queued the room offered to the input keeps one
+beat back for it. Each forced record can delay later event records by one
+cycle. While ``m_axis_tready`` stays high no walk record is forced, so the
+walk then advances only in free output slots and takes as long as the traffic
+requires.
 
-The walk holds no event at the input, so events of the walked book are
-delayed only as other events are, by forced walk records.
+The walk holds no event at the input.
 
 Ending a Walk
 -------------

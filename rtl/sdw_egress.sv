@@ -237,6 +237,7 @@ module sdw_egress
       .snap_egress_valid           (snap_valid),
       .snap_egress_beat            (snap_beat),
       .snap_egress_urgent          (snap_urgent),
+      .egress_snap_stalled         (m_axis_tvalid && !m_axis_tready),
       .egress_snap_take            (snap_push),
       .sched_snap_side_busy        (sched_snap_side_busy),
       .sched_snap_anchor_valid     (sched_snap_anchor_valid),

@@ -34,6 +34,7 @@ module sdw_snap
     output logic             snap_egress_valid,
     output logic [BeatW-1:0] snap_egress_beat,
     output logic             snap_egress_urgent,
+    input  logic             egress_snap_stalled,
     input  logic             egress_snap_take,
 
     // Slides, held writes and anchors
@@ -788,17 +789,27 @@ module sdw_snap
   // Starvation
   // ---------------------------------------------------------------------------
   // A walk record that has waited StarveCycles may take a beat behind a busy
-  // queue, so that a long walk still ends.
+  // queue, but only once the consumer has held m_axis_tready low during the
+  // wait. While the output runs freely a forced beat would push event records
+  // past their bound, so the walk then waits for a free slot however long.
   timer_t starve_q;
+  logic   stalled_q;
   logic   urgent_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      starve_q <= '0;
-      urgent_q <= 1'b0;
-    end else if (snap_egress_valid || (starve_q != '0) || urgent_q) begin
-      starve_q <= (snap_egress_valid && !urgent_q) ? starve_q + timer_t'(1) : '0;
-      urgent_q <= snap_egress_valid && (urgent_q || (starve_q == timer_t'(StarveCycles - 1)));
+      starve_q  <= '0;
+      stalled_q <= 1'b0;
+      urgent_q  <= 1'b0;
+    end else if (snap_egress_valid || (starve_q != '0) || stalled_q || urgent_q) begin
+      if (snap_egress_valid && !urgent_q) begin
+        if (starve_q != timer_t'(StarveCycles - 1)) starve_q <= starve_q + timer_t'(1);
+      end else begin
+        starve_q <= '0;
+      end
+      stalled_q <= snap_egress_valid && !urgent_q && (stalled_q || egress_snap_stalled);
+      urgent_q <= snap_egress_valid &&
+                  (urgent_q || ((starve_q == timer_t'(StarveCycles - 1)) && stalled_q));
     end
   end
 
