@@ -22,6 +22,7 @@ rtl/sdw_sched_held.sv
 rtl/sdw_sched_park.sv
 rtl/sdw_sched_slide.sv
 rtl/sdw_sched.sv
+rtl/sdw_snap_queue.sv
 rtl/sdw_snap.sv
 rtl/sdw_egress.sv
 rtl/sdw_regs.sv

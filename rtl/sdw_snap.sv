@@ -75,17 +75,11 @@ module sdw_snap
 
   localparam int unsigned FindKeys = 4;
   localparam int unsigned FindIdxW = 3;
-  localparam int unsigned EntryIdxW = (QueueDepth > 1) ? $clog2(QueueDepth) : 1;
-  localparam int unsigned DepthW = $clog2(QueueDepth + 1);
-  localparam int unsigned TimerW = $clog2(SettleCycles + StarveCycles + 1);
+  localparam int unsigned TimerW = $clog2(SettleCycles + 1);
   localparam int unsigned CaptureW = $clog2(CaptureKeys + 1);
-  localparam int unsigned IndexW = 16;
 
-  typedef logic [EntryIdxW-1:0] slot_t;
-  typedef logic [DepthW-1:0] depth_t;
   typedef logic [TimerW-1:0] timer_t;
   typedef logic [CaptureW-1:0] capture_t;
-  typedef logic [IndexW-1:0] index_t;
   typedef logic [FlightW-1:0] flight_t;
 
   typedef enum logic [3:0] {
@@ -104,24 +98,6 @@ module sdw_snap
     WalkFinish   = 4'd12
   } walk_state_e;
 
-  // Pending walk record. A level entry is allocated when its read is issued
-  // and filled by the response. SNAP_END also waits for the events in flight
-  // when it is queued, because the walk may have seen their store writes (a
-  // clear, for one) and their records must come first.
-  typedef struct packed {
-    record_kind_e kind;
-    logic         side;
-    logic         filled;
-    logic         dropped;
-    flight_t      wait_records;
-  } entry_ctrl_t;
-
-  typedef struct packed {
-    key_t   key;
-    qty_t   qty;
-    count_t count;
-  } entry_data_t;
-
   // ---------------------------------------------------------------------------
   // Walk registers
   // ---------------------------------------------------------------------------
@@ -139,7 +115,6 @@ module sdw_snap
   timer_t                         timer_q;
   logic                           ended_q;
   logic                           begin_sent_q;
-  index_t      [             1:0] level_count_q;
   logic                           done_q;
 
   logic        [    FindIdxW-1:0] found_num_q;
@@ -159,71 +134,25 @@ module sdw_snap
   capture_t                       capture_count_q;
   logic                           capture_overrun_q;
 
-  entry_ctrl_t [  QueueDepth-1:0] entry_ctrl_q;
-  entry_data_t [  QueueDepth-1:0] entry_data_q;
-  slot_t                          head_q;
-  slot_t                          tail_q;
-  depth_t                         count_q;
-
   // ---------------------------------------------------------------------------
-  // Events in flight
+  // Queue results
   // ---------------------------------------------------------------------------
-  // Each book counts its events from start to record. A walk record waits
-  // until every event of its book that was in flight at the read has queued
-  // its record, so that such an event either names the level before the walk
-  // record leaves or left the level alone.
-  flight_t     [    NumBooks-1:0] flight_q;
+  logic                           queue_room;
+  logic                           begin_taken;
+  logic                           end_taken;
   logic                           book_record;
+  logic                           clear_seen;
+  logic        [             1:0] change_hit;
   flight_t                        flight_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flight_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBooks; b++) begin
-        if ((egress_snap_start_valid && (egress_snap_start_book == book_t'(b))) !=
-            (egress_snap_record_valid && (egress_snap_record_book == book_t'(b)))) begin
-          flight_q[b] <= (egress_snap_start_valid && (egress_snap_start_book == book_t'(b))) ?
-                         flight_q[b] + flight_t'(1) : flight_q[b] - flight_t'(1);
-        end
-      end
-    end
-  end
-
-  assign book_record = egress_snap_record_valid && (egress_snap_record_book == book_q);
 
   function automatic flight_t wait_next(input flight_t count, input logic record);
     return (record && (count != '0)) ? count - flight_t'(1) : count;
   endfunction
 
-  assign flight_now = wait_next(flight_q[book_q], book_record);
-
-  // ---------------------------------------------------------------------------
-  // Event snoop
-  // ---------------------------------------------------------------------------
-  // Every applied event of the walked book names the levels it changed. A
-  // pending walk record of such a level is dropped, because the event's own
-  // record already carries the level.
-  logic [1:0][1:0] side_hit;
-  logic            clear_seen;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      for (int c = 0; c < 2; c++) begin
-        side_hit[s][c] = book_record && egress_snap_change_valid[c] &&
-                         (egress_snap_record_side == s[0]) && (state_q != WalkIdle);
-      end
-    end
-  end
-
   function automatic logic snooped(input logic [1:0] hit, input key_t [1:0] hit_key,
                                    input key_t key);
     return (hit[0] && (hit_key[0] == key)) || (hit[1] && (hit_key[1] == key));
   endfunction
-
-  // A clear queued after SNAP_BEGIN ends the walk and drops every pending level
-  assign clear_seen = book_record && egress_snap_record_clear && begin_sent_q &&
-                      (state_q != WalkIdle);
 
   // ---------------------------------------------------------------------------
   // Side state
@@ -283,7 +212,6 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Requests
   // ---------------------------------------------------------------------------
-  logic   queue_room;
   logic   read_candidate;
   key_t   read_key;
   logic   read_ahead;
@@ -294,7 +222,6 @@ module sdw_snap
   logic   ovf_step;
   level_t ovf_level;
 
-  assign queue_room            = (count_q < depth_t'(QueueDepth));
   assign read_candidate        = (state_q == WalkRead) && !stop && (found_next_q < found_num_q);
   assign read_key              = found_keys_q[found_next_q[1:0]];
   assign read_ahead            = !cursor_valid_q || ($signed(read_key) > $signed(cursor_key_q));
@@ -338,7 +265,7 @@ module sdw_snap
     capture_overrun_d = ovf_issue ? 1'b0 : capture_overrun_q;
     if (capture_active) begin
       for (int c = 0; c < 2; c++) begin
-        if (side_hit[side_q][c]) begin
+        if (change_hit[c]) begin
           if (capture_count_d == capture_t'(CaptureKeys)) begin
             capture_overrun_d = 1'b1;
           end else begin
@@ -383,139 +310,64 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Record queue
   // ---------------------------------------------------------------------------
-  logic        start_walk;
-  logic        end_push;
-  logic        alloc;
-  entry_ctrl_t alloc_ctrl;
-  entry_data_t alloc_data;
-  slot_t       fill_slot;
-  logic        fill;
-  entry_ctrl_t head_ctrl;
-  entry_data_t head_data;
-  logic        head_ready;
-  logic        head_drop;
-  logic        pop;
+  logic start_walk;
+  logic end_push;
 
   assign start_walk = (state_q == WalkIdle) && regs_snap_start;
   assign end_push   = (state_q == WalkEnd) && queue_room;
-  assign alloc      = start_walk || read_issue || ovf_step || end_push;
 
-  always_comb begin
-    alloc_ctrl        = '0;
-    alloc_data        = '0;
-    alloc_ctrl.side   = side_q;
-    alloc_ctrl.filled = 1'b1;
-    if (start_walk) begin
-      alloc_ctrl.kind = RecSnapBegin;
-    end else if (end_push) begin
-      alloc_ctrl.kind         = RecSnapEnd;
-      alloc_ctrl.wait_records = flight_now;
-    end else if (read_issue) begin
-      alloc_ctrl.kind = RecSnapLevel;
-      alloc_ctrl.filled = 1'b0;
-      alloc_ctrl.dropped = found_dropped_q[found_next_q[1:0]] || clear_seen ||
-          snooped(side_hit[side_q], egress_snap_change_key, read_key);
-      alloc_ctrl.wait_records = flight_now;
-      alloc_data.key = read_key;
-    end else begin
-      alloc_ctrl.kind = RecSnapLevel;
-      alloc_ctrl.dropped = ovf_dropped_q[ovf_next_q[0]] || clear_seen ||
-          snooped(side_hit[side_q], egress_snap_change_key, ovf_level.key);
-      alloc_ctrl.wait_records = wait_next(ovf_wait_q, book_record);
-      alloc_data = '{key: ovf_level.key, qty: ovf_level.qty, count: ovf_level.count};
-    end
-  end
-
-  // Slots of reads in flight, filled in order of issue
-  logic   slots_empty;
-  // The slot queue has a place for every queue entry, so it never fills
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic   slots_full;
-  depth_t slots_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  sdw_fifo #(
-      .WIDTH(EntryIdxW),
-      .DEPTH(QueueDepth)
-  ) u_read_slots (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (read_issue),
-      .push_data(tail_q),
-      .pop      (sched_snap_read_valid_r1),
-      .pop_data (fill_slot),
-      .empty    (slots_empty),
-      .full     (slots_full),
-      .level    (slots_level)
+  sdw_snap_queue #(
+      .QueueDepth  (QueueDepth),
+      .StarveCycles(StarveCycles),
+      .FlightW     (FlightW)
+  ) u_queue (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .egress_queue_start_valid (egress_snap_start_valid),
+      .egress_queue_start_book  (egress_snap_start_book),
+      .egress_queue_record_valid(egress_snap_record_valid),
+      .egress_queue_record_book (egress_snap_record_book),
+      .egress_queue_record_side (egress_snap_record_side),
+      .egress_queue_record_clear(egress_snap_record_clear),
+      .egress_queue_change_valid(egress_snap_change_valid),
+      .egress_queue_change_key  (egress_snap_change_key),
+      .walk_queue_active        (state_q != WalkIdle),
+      .walk_queue_begin_sent    (begin_sent_q),
+      .walk_queue_book          (book_q),
+      .walk_queue_side          (side_q),
+      .walk_queue_start         (start_walk),
+      .walk_queue_end           (end_push),
+      .walk_queue_read          (read_issue),
+      .walk_queue_read_key      (read_key),
+      .walk_queue_read_dropped  (found_dropped_q[found_next_q[1:0]]),
+      .walk_queue_ovf           (ovf_step),
+      .walk_queue_ovf_level     (ovf_level),
+      .walk_queue_ovf_dropped   (ovf_dropped_q[ovf_next_q[0]]),
+      .walk_queue_ovf_wait      (ovf_wait_q),
+      .queue_walk_room          (queue_room),
+      .queue_walk_begin_taken   (begin_taken),
+      .queue_walk_end_taken     (end_taken),
+      .queue_walk_book_record   (book_record),
+      .queue_walk_clear         (clear_seen),
+      .queue_walk_change_hit    (change_hit),
+      .queue_walk_flight        (flight_now),
+      .sched_queue_read_valid_r1(sched_snap_read_valid_r1),
+      .sched_queue_read_qty_r1  (sched_snap_read_qty_r1),
+      .sched_queue_read_count_r1(sched_snap_read_count_r1),
+      .queue_egress_valid       (snap_egress_valid),
+      .queue_egress_beat        (snap_egress_beat),
+      .queue_egress_urgent      (snap_egress_urgent),
+      .egress_queue_stalled     (egress_snap_stalled),
+      .egress_queue_take        (egress_snap_take)
   );
-
-  assign fill = sched_snap_read_valid_r1 && !slots_empty;
-
-  // A level that the walk sees pass through count 0 is not sent
-  assign head_ctrl = entry_ctrl_q[head_q];
-  assign head_data = entry_data_q[head_q];
-  assign head_ready = (count_q != '0) && head_ctrl.filled && (head_ctrl.wait_records == '0);
-  assign head_drop  = (count_q != '0) && head_ctrl.filled && (head_ctrl.kind == RecSnapLevel) &&
-                      head_ctrl.dropped;
-  assign pop = head_drop || egress_snap_take;
-
-  function automatic slot_t next_slot(input slot_t slot);
-    return (slot == slot_t'(QueueDepth - 1)) ? '0 : slot + slot_t'(1);
-  endfunction
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_ctrl_q <= '0;
-      head_q       <= '0;
-      tail_q       <= '0;
-      count_q      <= '0;
-    end else begin
-      for (int e = 0; e < QueueDepth; e++) begin
-        entry_ctrl_q[e].wait_records <= wait_next(entry_ctrl_q[e].wait_records, book_record);
-        if ((entry_ctrl_q[e].kind == RecSnapLevel) && (clear_seen || snooped(
-                side_hit[entry_ctrl_q[e].side], egress_snap_change_key, entry_data_q[e].key
-            ))) begin
-          entry_ctrl_q[e].dropped <= 1'b1;
-        end
-      end
-      if (fill) begin
-        entry_ctrl_q[fill_slot].filled <= 1'b1;
-        if (sched_snap_read_count_r1 == '0) entry_ctrl_q[fill_slot].dropped <= 1'b1;
-      end
-      if (alloc) begin
-        entry_ctrl_q[tail_q] <= alloc_ctrl;
-        tail_q <= next_slot(tail_q);
-      end
-      if (pop) begin
-        head_q <= next_slot(head_q);
-      end
-      if (alloc != pop) begin
-        count_q <= alloc ? count_q + depth_t'(1) : count_q - depth_t'(1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill) begin
-      entry_data_q[fill_slot].qty   <= sched_snap_read_qty_r1;
-      entry_data_q[fill_slot].count <= sched_snap_read_count_r1;
-    end
-    if (alloc) begin
-      entry_data_q[tail_q] <= alloc_data;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Walk control
   // ---------------------------------------------------------------------------
   logic side_last;
-  logic begin_taken;
-  logic end_taken;
   logic route_empty;
 
   assign side_last   = (side_q == SideAsk);
-  assign begin_taken = egress_snap_take && (head_ctrl.kind == RecSnapBegin);
-  assign end_taken   = egress_snap_take && (head_ctrl.kind == RecSnapEnd);
   assign route_empty = (state_q == WalkRoute) && !stop && !anchor_valid_q;
 
   always_comb begin
@@ -690,21 +542,6 @@ module sdw_snap
     end
   end
 
-  // Level records sent per side
-  logic level_taken;
-
-  assign level_taken = egress_snap_take && (head_ctrl.kind == RecSnapLevel);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      level_count_q <= '0;
-    end else if (start_walk) begin
-      level_count_q <= '0;
-    end else if (level_taken) begin
-      level_count_q[head_ctrl.side] <= level_count_q[head_ctrl.side] + index_t'(1);
-    end
-  end
-
   // Find result
   logic found_load;
 
@@ -727,8 +564,8 @@ module sdw_snap
       for (int i = 0; i < FindKeys; i++) begin
         if (found_load) begin
           found_dropped_q[i] <=
-              snooped(side_hit[side_q], egress_snap_change_key, sched_snap_find_keys_f3[i]);
-        end else if (snooped(side_hit[side_q], egress_snap_change_key, found_keys_q[i])) begin
+              snooped(change_hit, egress_snap_change_key, sched_snap_find_keys_f3[i]);
+        end else if (snooped(change_hit, egress_snap_change_key, found_keys_q[i])) begin
           found_dropped_q[i] <= 1'b1;
         end
       end
@@ -761,7 +598,7 @@ module sdw_snap
       for (int i = 0; i < 2; i++) begin
         if (ovf_load) begin
           ovf_dropped_q[i] <= ovf_captured[i];
-        end else if (snooped(side_hit[side_q], egress_snap_change_key, ovf_levels_q[i].key)) begin
+        end else if (snooped(change_hit, egress_snap_change_key, ovf_levels_q[i].key)) begin
           ovf_dropped_q[i] <= 1'b1;
         end
       end
@@ -786,36 +623,6 @@ module sdw_snap
   end
 
   // ---------------------------------------------------------------------------
-  // Starvation
-  // ---------------------------------------------------------------------------
-  // A walk record that has waited StarveCycles may take a beat behind a busy
-  // queue, but only once the consumer has held m_axis_tready low during the
-  // wait. While the output runs freely a forced beat would push event records
-  // past their bound, so the walk then waits for a free slot however long.
-  timer_t starve_q;
-  logic   stalled_q;
-  logic   urgent_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      starve_q  <= '0;
-      stalled_q <= 1'b0;
-      urgent_q  <= 1'b0;
-    end else if (snap_egress_valid || (starve_q != '0) || stalled_q || urgent_q) begin
-      if (snap_egress_valid && !urgent_q) begin
-        if (starve_q != timer_t'(StarveCycles - 1)) starve_q <= starve_q + timer_t'(1);
-      end else begin
-        starve_q <= '0;
-      end
-      stalled_q <= snap_egress_valid && !urgent_q && (stalled_q || egress_snap_stalled);
-      urgent_q <= snap_egress_valid &&
-                  (urgent_q || ((starve_q == timer_t'(StarveCycles - 1)) && stalled_q));
-    end
-  end
-
-  assign snap_egress_urgent = urgent_q;
-
-  // ---------------------------------------------------------------------------
   // Done and busy
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk or negedge rst_n) begin
@@ -828,36 +635,5 @@ module sdw_snap
 
   assign snap_regs_busy = (state_q != WalkIdle);
   assign snap_regs_done = done_q;
-
-  // ---------------------------------------------------------------------------
-  // Output beat
-  // ---------------------------------------------------------------------------
-  // The index and the level counts are taken as the record leaves, so that
-  // dropped levels are not counted. Egress fills in the sequence of begin
-  // and end records.
-  snap_level_record_t level_beat;
-  snap_mark_record_t  mark_beat;
-
-  always_comb begin
-    level_beat       = '0;
-    level_beat.kind  = RecSnapLevel;
-    level_beat.side  = head_ctrl.side;
-    level_beat.book  = book_q;
-    level_beat.count = head_data.count;
-    level_beat.price = key_to_price(head_ctrl.side, head_data.key);
-    level_beat.qty   = head_data.qty;
-    level_beat.index = level_count_q[head_ctrl.side];
-
-    mark_beat        = '0;
-    mark_beat.kind   = head_ctrl.kind;
-    mark_beat.book   = book_q;
-    if (head_ctrl.kind == RecSnapEnd) begin
-      mark_beat.bid_levels = level_count_q[SideBid];
-      mark_beat.ask_levels = level_count_q[SideAsk];
-    end
-  end
-
-  assign snap_egress_valid = head_ready && !head_drop;
-  assign snap_egress_beat  = (head_ctrl.kind == RecSnapLevel) ? level_beat : mark_beat;
 
 endmodule

@@ -10,6 +10,7 @@ rtl/sva/sdw_deep_sva.sv
 rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_ovf_sva.sv
 rtl/sva/sdw_snap_sva.sv
+rtl/sva/sdw_snap_queue_sva.sv
 rtl/sva/sdw_egress_sva.sv
 rtl/sva/sdw_regs_sva.sv
 rtl/sva/sdw_slide_sva.sv

@@ -1,5 +1,5 @@
 // =============================================================================
-// sdw_snap_sva.sv : snapshot walk ordering and record queue checker
+// sdw_snap_sva.sv : snapshot walk requests and ordering checker
 // =============================================================================
 
 // The checker samples rst_n as data, while the design uses it as an
@@ -8,45 +8,32 @@
 module sdw_snap_sva
   import sdw_pkg::*;
 (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic                             snap_regs_busy,
-    input logic                             snap_regs_done,
-    input book_t                            book_q,
-    input logic                             side_q,
-    input logic                             walk_busy,
-    input logic                             ended_q,
-    input logic                             snap_sched_find_valid,
-    input book_side_t                       snap_sched_find_side,
-    input logic                             sched_snap_find_valid_f3,
-    input logic         [         2:0]      sched_snap_find_num_f3,
-    input logic                             sched_snap_find_exhausted_f3,
-    input logic                             snap_sched_read_valid,
-    input book_side_t                       snap_sched_read_side,
-    input logic                             snap_sched_ovf_valid,
-    input book_side_t                       snap_sched_ovf_side,
-    input logic                             start_walk,
-    input logic                             read_issue,
-    input logic                             ovf_step,
-    input logic                             end_push,
-    input key_t                             snap_sched_read_key,
-    input key_t                             ovf_level_key,
-    input logic                             cursor_valid_q,
-    input key_t                             cursor_key_q,
-    input logic         [         2:0]      count_q,
-    input logic                             slots_empty,
-    input logic                             head_ready,
-    input logic                             head_dropped,
-    input record_kind_e                     head_kind,
-    input logic                             book_record,
-    input logic                             clear_seen,
-    input logic                             egress_snap_start_valid,
-    input book_t                            egress_snap_start_book,
-    input logic                             egress_snap_record_valid,
-    input book_t                            egress_snap_record_book,
-    input logic         [NumBooks-1:0][4:0] flight_q,
-    input logic                             snap_egress_valid,
-    input logic                             egress_snap_take
+    input logic             clk,
+    input logic             rst_n,
+    input logic             snap_regs_busy,
+    input logic             snap_regs_done,
+    input book_t            book_q,
+    input logic             side_q,
+    input logic             walk_busy,
+    input logic             ended_q,
+    input logic             snap_sched_find_valid,
+    input book_side_t       snap_sched_find_side,
+    input logic             sched_snap_find_valid_f3,
+    input logic       [2:0] sched_snap_find_num_f3,
+    input logic             sched_snap_find_exhausted_f3,
+    input logic             snap_sched_read_valid,
+    input book_side_t       snap_sched_read_side,
+    input logic             snap_sched_ovf_valid,
+    input book_side_t       snap_sched_ovf_side,
+    input logic             start_walk,
+    input logic             read_issue,
+    input logic             ovf_step,
+    input logic             end_push,
+    input key_t             snap_sched_read_key,
+    input key_t             ovf_level_key,
+    input logic             cursor_valid_q,
+    input key_t             cursor_key_q,
+    input logic             end_taken
 );
 
   default clocking @(posedge clk);
@@ -92,7 +79,7 @@ module sdw_snap_sva
   assert property (ovf_step && cursor_valid_q |-> $signed(ovf_level_key) > $signed(cursor_key_q));
 
   // ---------------------------------------------------------------------------
-  // Record queue
+  // Record pushes
   // ---------------------------------------------------------------------------
   logic open_q;
 
@@ -108,7 +95,7 @@ module sdw_snap_sva
   assert property ($onehot0({start_walk, read_issue, ovf_step, end_push}));
 
   a_one_walk :
-  assert property (start_walk |-> !open_q && !snap_regs_busy && count_q == '0);
+  assert property (start_walk |-> !open_q && !snap_regs_busy);
 
   a_level_open :
   assert property (read_issue || ovf_step |-> open_q && !ended_q);
@@ -116,40 +103,8 @@ module sdw_snap_sva
   a_end_open :
   assert property (end_push |-> open_q);
 
-  a_queue_bound :
-  assert property (count_q <= 3'd4);
-
-  a_slots_queued :
-  assert property (!slots_empty |-> count_q != '0);
-
-  // A walk record never leaves in the cycle an event record of its book is
-  // queued, so a snoop hit and a take never meet on the head
-  a_take_alone :
-  assert property (egress_snap_take |-> !book_record && !clear_seen);
-
-  // ---------------------------------------------------------------------------
-  // Events in flight
-  // ---------------------------------------------------------------------------
-  // Every record follows the start of its event
-  a_flight_record :
-  assert property (egress_snap_record_valid |->
-                   flight_q[egress_snap_record_book] != '0 ||
-                   (egress_snap_start_valid && egress_snap_start_book == egress_snap_record_book));
-
-  a_flight_start :
-  assert property (egress_snap_start_valid |-> flight_q[egress_snap_start_book] != '1);
-
-  a_take_valid :
-  assert property (egress_snap_take |-> snap_egress_valid);
-
-  a_no_dropped_out :
-  assert property (snap_egress_valid |-> head_ready &&
-                   !(head_kind == RecSnapLevel && head_dropped));
-
   a_done_after_end :
-  assert property (snap_regs_done |-> $past(
-      egress_snap_take && head_kind == RecSnapEnd
-  ) && !snap_regs_busy);
+  assert property (snap_regs_done |-> $past(end_taken) && !snap_regs_busy);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -180,18 +135,5 @@ bind sdw_snap sdw_snap_sva u_sdw_snap_sva (
     .ovf_level_key               (ovf_level.key),
     .cursor_valid_q              (cursor_valid_q),
     .cursor_key_q                (cursor_key_q),
-    .count_q                     (count_q),
-    .slots_empty                 (slots_empty),
-    .head_ready                  (head_ready),
-    .head_dropped                (head_ctrl.dropped),
-    .head_kind                   (head_ctrl.kind),
-    .book_record                 (book_record),
-    .clear_seen                  (clear_seen),
-    .egress_snap_start_valid     (egress_snap_start_valid),
-    .egress_snap_start_book      (egress_snap_start_book),
-    .egress_snap_record_valid    (egress_snap_record_valid),
-    .egress_snap_record_book     (egress_snap_record_book),
-    .flight_q                    (flight_q),
-    .snap_egress_valid           (snap_egress_valid),
-    .egress_snap_take            (egress_snap_take)
+    .end_taken                   (end_taken)
 );
