@@ -832,6 +832,10 @@ module sdw_sched
   // Record output and parking
   // ---------------------------------------------------------------------------
   logic        [NumBooks-1:0] book_hold;
+  // Parked books, unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [NumBooks-1:0] book_parked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       lost_valid;
   book_t                      lost_book;
   logic                       park_valid;
@@ -853,7 +857,7 @@ module sdw_sched
       .sched_park_lost_book  (lost_book),
       .park_egress_valid     (sched_egress_valid_s6),
       .park_egress_done      (sched_egress_done_s6),
-      .park_sched_book_parked()
+      .park_sched_book_parked(book_parked)
   );
 
   // ---------------------------------------------------------------------------
