@@ -215,7 +215,8 @@ Worse slide         The side has no overflow level
 Changes in flight   Event pass: every change with dcount +1 of the trigger
                     and of the side's event in S+4 belongs to the same store
                     under *A* and *A'*, or is held. Append pass: no event of
-                    the book has started in the last 8 cycles
+                    the book is between its start and its last store
+                    write
 Held writes         No held write of the side was drained in the last two
                     cycles
 Engine              The side has no slide waiting for the engine, in it or

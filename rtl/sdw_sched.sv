@@ -124,9 +124,7 @@ module sdw_sched
     output logic                           sched_snap_ovf_valid,
     output ovf_result_t                    sched_snap_ovf_result,
     output logic        [NumBookSides-1:0] sched_snap_anchor_valid,
-    output key_t        [NumBookSides-1:0] sched_snap_anchor_key,
-    output logic        [    NumBooks-1:0] sched_snap_book_busy,
-    input  logic        [    NumBooks-1:0] snap_sched_block
+    output key_t        [NumBookSides-1:0] sched_snap_anchor_key
 );
 
   // ---------------------------------------------------------------------------
@@ -897,7 +895,10 @@ module sdw_sched
   // Record output and parking
   // ---------------------------------------------------------------------------
   logic  [NumBooks-1:0] book_hold;
+  // Parked books, unused
+  /* verilator lint_off UNUSEDSIGNAL */
   logic  [NumBooks-1:0] book_parked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 lost_valid;
   book_t                lost_book;
   logic                 slide_lost_valid;
@@ -1184,7 +1185,7 @@ module sdw_sched
       .sched_slide_ovf_levels    (ovf_levels_packed),
       .sched_slide_level_total   (total_q),
       .sched_slide_drain_recent  (drain_recent),
-      .sched_slide_book_active   (book_active),
+      .sched_slide_book_active   (book_storing),
       .slide_sched_park_s5       (park_s5),
       .slide_sched_book_hold     (book_hold),
       .slide_sched_switch_valid  (switch_valid),
@@ -1287,7 +1288,7 @@ module sdw_sched
     if (!rst_n) begin
       sched_ingress_block <= '0;
     end else begin
-      sched_ingress_block <= snap_sched_block | slide_block | ladder_low;
+      sched_ingress_block <= slide_block | ladder_low;
     end
   end
 
@@ -1331,14 +1332,6 @@ module sdw_sched
       book_storing[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
       for (int k = 0; k < StoreHistory; k++) begin
         if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_storing[b] = 1'b1;
-      end
-      sched_snap_book_busy[b] = book_parked[b] || sched_snap_side_busy[
-          book_side(book_t'(b), SideBid)] || sched_snap_side_busy[book_side(book_t'(b), SideAsk)] ||
-          (ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b)));
-      for (int k = 0; k < 7; k++) begin
-        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) begin
-          sched_snap_book_busy[b] = 1'b1;
-        end
       end
     end
   end
