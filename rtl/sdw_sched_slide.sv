@@ -284,7 +284,8 @@ module sdw_sched_slide
   );
   // An append carries no change of its own, but events of its book placed
   // against the old anchor may be at any stage, so it takes the fast path
-  // only while no event of its book has started in the last 8 cycles.
+  // only while no event of its book is between its start and its last store
+  // write.
   assign quiet_s6 = event_trigger_s6 ? fits_s6 : !sched_slide_book_active[side_s6[BookSideW-1:1]];
   assign empty_s6 = better_s6 ? !(|(deep_slide_summary[side_s6] & mask_s6)) :
                                 sched_slide_ovf_empty[side_s6];
