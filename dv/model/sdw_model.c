@@ -1116,7 +1116,9 @@ unsigned sdw_model_counter(int offset)
     return sliding_on ? model->cnt_slide : 0;
   case REG_SNAP_STATUS:
   case REG_CNT_SNAPSHOT:
-    return 0;
+    /* Walks are started through APB, which the model does not see. The
+       snapshot test checks both registers against the walks it starts. */
+    return SDW_UNMODELED;
   case REG_SCRUB_STATUS:
     /* Completed scrubber passes depend on timing */
     return SDW_UNMODELED;

@@ -824,7 +824,8 @@
       return;
     end
     apb_read(RegSnapStatus, data, error);
-    if (data[0]) fail($sformatf("SNAP_STATUS busy after SNAP_END of book %0d", book));
+    if (data[0] || data[7:4] != 4'(book))
+      fail($sformatf("SNAP_STATUS 0x%08h after SNAP_END of book %0d", data, book));
     if (!quiet) return;
     repeat (16) @(posedge clk);
     if (sdw_consumer_equals_model(book) == 0)
