@@ -106,8 +106,8 @@ and the case is in the test plan.
        overflow inserts, miss the 24-cycle budget.
      - High
      - Both sides of a book may slide at once. A slide with nothing to move
-       switches at once; slides that move levels share one engine with one
-       overflow insert per cycle (known issue).
+       switches at once. Slides that move levels run in four slide contexts
+       with one overflow op per cycle between them (known issue K1).
      - ``slide_corners`` (both sides), ``uc3_limit_move`` (known issue)
    * - S1
      - A slide that spills 128 levels runs while deletes empty the ladder, so
@@ -196,8 +196,9 @@ its fix and the test or run that covers it.
      - One move engine runs slides that move levels one book at a time, so a
        second book's slide ends past 24 cycles.
      - High
-     - Not fixed. Known issue.
-     - ``uc3_walk`` (known issue)
+     - The move engine has four slide contexts, one side each, so slides of
+       up to four sides overlap. The budget is still missed (known issue K1).
+     - ``uc3_walk``, ``uc3_limit_move`` (known failures)
    * - A3
      - A slide that moves 4 levels takes about 24 cycles even on an idle
        block, and longer when other books use the store.
@@ -237,9 +238,10 @@ its fix and the test or run that covers it.
      - The snapshot walk can see its book quiet while an event of the book
        is being started.
      - Medium
-     - The busy flag covers the start decision, and the walk waits 4 cycles
-       after raising its block and checks the flag before every step.
-     - ``snap`` unit test
+     - The walk no longer holds its book. A walk record is queued only once
+       every event of the book that started before its read has queued its
+       record, and it is dropped when an event record names its level.
+     - ``snap`` unit test, ``snapshot``
    * - A9
      - Two anchor moves in one cycle give one CNT_SLIDE increment.
      - Low
@@ -258,3 +260,62 @@ its fix and the test or run that covers it.
      - Low
      - The port is per book.
      - ``make lint``
+
+Review of Slide Contexts, Overflow Refills and the Free Walk
+============================================================
+
+The snapshot walk that holds no book, the four slide contexts with decided
+targets, refills that continue into the overflow store, held writes moved to
+the overflow store, and the two-bank level store were reviewed from the
+specification and the microarchitecture document, with the RTL read only to
+confirm cases. No finding was reproduced in simulation. The walk was reviewed
+in full, the targets and the held-write buffer in full, and the port
+arbitration among contexts, the refill's overflow search and the write-port
+sharing of the banks only in part. The table below lists the findings.
+
+.. list-table:: Findings on slide contexts, overflow refills and the free walk
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - B1
+     - Held writes drain only while no context moves levels. During a long
+       slide, adds about 1,500 ticks better than the touch in 9 other books
+       each take a held entry, and the ninth finds the 8-entry buffer full.
+       It is dropped without an error, so the level exists only in the
+       ladder.
+     - High
+     - Not fixed. Known issue K29.
+     - None yet
+   * - B2
+     - A held entry left deeper than the window is being moved to the
+       overflow store when a modify makes its key the touch, and a fast worse
+       slide passes because the side's overflow count does not yet show the
+       insert. The store then holds a key inside the window.
+     - High
+     - Not fixed. Known issue K29.
+     - None yet
+   * - B3
+     - The slot for a slide decided after the engine took its side's target
+       is shared by every side, so a second side's held-back slide overwrites
+       the first. A decision in the cycle the context takes the target
+       rewrites a target already taken.
+     - Medium
+     - Not fixed. Known issue K30.
+     - ``window_empty`` (known failure, missing slides)
+   * - B4
+     - A stream of price-changing modifies whose keys all fall in one bank
+       keeps a refill whose unread levels lie in that bank waiting.
+     - Medium
+     - Not fixed. The bank is the key's bit 0. Known issue K7.
+     - None yet
+   * - B5
+     - The known-issues list and the first two review tables still described
+       one engine and a walk that holds its book.
+     - Low
+     - The documents were brought up to date.
+     - Document review

@@ -19,75 +19,84 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - Events of a book whose slide moves levels lose the 10-cycle bound,
-       and such slides miss the 24-cycle budget.
-     - The book is held at ingress while the move engine works on it. Events
-       of other books keep starting, and a slide with nothing to move holds
-       nothing. Holding a beat costs its start slot, so with input at exactly
-       one beat every 2 cycles the held beats are caught up only in input
-       gaps and ``s_axis_tready`` can fall. One engine serves every book, so
-       slides that move levels in several books run one after another. In
-       the ``levelpipe`` unit test (``make test``, seeds 1 to 3) an engine
-       slide that moved at most 4 levels took up to 36 cycles from its S+6
-       decision to the anchor switch, and a spill of about 40 levels took
-       394 cycles. The top-level slide tests measure the same (K24).
+     - Events of a book whose slide moves levels lose the 10-cycle bound, and
+       such slides miss the 24-cycle budget.
+     - The book is held at ingress from the slide's decision to its anchor
+       switch. Events of other books keep starting, and a slide with nothing
+       to move holds nothing. Holding a beat costs its start slot, so with
+       input at exactly one beat every 2 cycles the held beats are caught up
+       only in input gaps and ``s_axis_tready`` can fall. The move engine has
+       four slide contexts, one side each. A context plans once the book's
+       events have written, overlaps the spill's reads and overflow inserts,
+       and keeps four restore takes open. Restore writes use slot B in even
+       cycles only. This is the second attempt at the budget. In the
+       ``levelpipe`` unit test (``make test``, seeds 1 to 3) a slide of at
+       most 4 levels took up to 23 cycles from its S+6 decision to the anchor
+       switch (36 before the contexts), which is about 31 cycles from the
+       trigger's acceptance, and the largest spill took 313 cycles. Slides
+       running at once were not exercised there. The top-level figures are in
+       K24.
    * - K2
-     - Refills do not search the overflow store.
-     - A refill that finds the window exhausted while the side still has
-       overflow levels keeps the horizon and searches again. A ladder that
-       empties while its side has levels only in the overflow store shows the
-       side empty, and no slide starts because the ladder has no top. The
-       ladder then no longer equals the best levels of both stores. No test
-       run here reached this state.
+     - Refills from the overflow store are slower than from the level store.
+     - A window search that comes back exhausted while the side has overflow
+       levels continues with an overflow search, one at a time for every side,
+       in cycles that events, the move engine and held writes leave on the
+       overflow store's port, with no bound on its wait. In the ``levelpipe``
+       unit test (seeds 1 to 3) the reserve was refilled from the overflow
+       store within 10 to 16 cycles outside slides, against the 8-cycle
+       figure. ``ovf_recovery`` passes.
    * - K3
-     - Events of a book held by a snapshot chunk have no latency bound.
-     - A chunk holds the book's new events at the input while it reads up to
-       8 levels and queues their records. Other books are not held. In the
-       ``snap`` unit test, whose store ports answer after random delays, a
-       chunk held its book for up to 109 cycles. A book that receives more
-       beats in that time than the input hold buffer takes drops
-       ``s_axis_tready``. A walk record that has waited 16 cycles takes the
-       next free output beat, so in that test 1 to 5 event records per seed
-       (about 20 walks) left one cycle later than without the walk.
+     - A snapshot walk has no time limit.
+     - The walk holds no book. It reads in cycles that events, refills and
+       slides leave, and a walk record normally takes only an output beat that
+       no event record needs, so a walk advances only as traffic allows. It
+       also waits while a slide or held write of the side it walks is pending.
+       In the ``snap`` unit test (seeds 1 to 4) walks took 321 to 371 cycles
+       on average and at most 2,501, and with ``m_axis_tready`` high no event
+       record was delayed.
    * - K4
      - ``make synth`` of the whole block has not completed, so no timing
        figure for the whole block exists.
      - A flat run needed over 10 GB. A hierarchical run
        (``SYNTH_HIERARCHICAL=1``) of the design before anchor sliding was
        stopped after 2 h 12 min, with 26 of its 28 modules through abc,
-       because the machine ran out of memory while other builds ran. A
-       third hierarchical run, of the design with anchor sliding, was
-       stopped after 65 minutes in technology mapping for the same reason.
-       Units
-       were synthesized alone with the same configuration (``make synth
-       TOP=...``, slow corner): egress +479 ps, regs +181 ps and ordtab
-       +478 ps once nets driving the RAM macros were buffered; ingress with
-       its hold buffer +130 ps overall and +1,686 ps from flop to flop, its
-       worst path running from port to port. The ladder, since its pass
+       because the machine ran out of memory while other builds ran. A third
+       hierarchical run, of the design with anchor sliding, was stopped after
+       65 minutes in technology mapping for the same reason. Units were
+       synthesized alone with the same configuration (``make synth TOP=...``,
+       slow corner): egress +479 ps, regs +181 ps and ordtab +478 ps once nets
+       driving the RAM macros were buffered; ingress with its hold buffer +130
+       ps overall and +1,686 ps from flop to flop, its worst path running from
+       port to port. The overflow store (339,687 cells, 24,486 flops) has
+       +885.5 ps from flop to flop and +532.8 ps overall. Its worst path
+       starts at its op port, which the scheduler drives through a mux without
+       a register, so in the block that path crosses both units and the
+       scheduler's share of it has not been timed. The ladder, since its pass
        result was registered, was synthesized only with 2 of its 16 books:
        +1,068 ps from flop to flop and +169 ps from the pass request ports,
        which carry the 40% port delay in a unit run. The deep store missed by
-       1,531 ps in find-next before that scan was rewritten, and neither it,
-       the scheduler with its slide engine, nor the overflow store has been
-       synthesized since. Because the macros are black boxes, nets driving
-       macro pins are not buffered by synthesis; ``syn/report.sh`` lists those
-       paths apart from the flop-to-flop paths. ``make pnr`` does not exist
-       yet.
+       1,531 ps in find-next before that scan was rewritten. Neither the deep
+       store with its two banks, the scheduler with its slide contexts, nor
+       the full-size ladder has been synthesized since. Path figures taken
+       before the path report kept the worst path over every path group have
+       not been rederived. Because the macros are black boxes, nets driving
+       macro pins are not buffered by synthesis, and ``syn/report.sh`` lists
+       those paths apart from the flop-to-flop paths. ``make pnr`` does not
+       exist yet.
    * - K5
      - Coverage and formal proofs are not built, and ``make mutants`` is not
        run by ``.ci/run``.
-     - The invariants of the requirements are asserted in simulation only.
-       Of the 30 mutants in ``dv/mutants``, M12 (refill tail default) and
-       M26 (find-next first-word default) survive and carry the two allowed
-       waivers, as equivalent by the reasoning in the mutant table. Their
-       eqy proofs (``make mutants-proofs``) are undecided. For M26 the valid,
-       tag and count outputs are proved and the key and exhausted outputs
-       are open, and the M12 proof has not reached its solver. M19 is killed
-       by an idle-search check of the ``levelpipe`` unit test, which no
-       record-level check would see. A full ``make mutants`` run has not been
-       timed on an idle machine, and the runs since the table's last full
-       pass have rechecked only some rows (see the mutant table). The RTL has
-       changed since, so several rows' lines have moved or gone.
+     - The invariants of the requirements are asserted in simulation only. Of
+       the 30 mutants in ``dv/mutants``, M12 (refill tail default) and M26
+       (find-next first-word default) survive and carry the two allowed
+       waivers, as equivalent by the reasoning in the mutant table. Their eqy
+       proofs (``make mutants-proofs``) are undecided. The M12 proof wrapper
+       does not match the refill ports changed since, so it does not build. A
+       whole ``make mutants`` pass has not been run or timed since the rows
+       were found again by text. M27 awaits a level pipeline run that passes
+       unmutated within the runner's time limit, and 22 rows keep verdicts
+       from earlier runs (see the mutant table). The RTL has changed since
+       those runs.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
@@ -97,19 +106,26 @@ reasoning or by a probe. Each line gives the reason.
        bound.
    * - K7
      - Reserve refill time under price-changing modifies.
-     - In ``modify_stream`` 18,925 of 18,991 price-changing modifies left
-       fewer than 32 visible levels while the side held 48, and the longest
-       such stretch lasted 3,679 cycles, because each modify takes the spare
-       store read. Every record was exact. The requirement's 8-cycle figure
-       covers deletes and executes. Those met it in every passing top-level
-       test (at most 3 cycles, in ``drain``), and missed it in the slide
-       tests where levels wait in the overflow store (K2, K24).
+     - The level store is split into two banks by key bit 0, and a refill read
+       takes the bank that the event read of its cycle leaves. This is the
+       first attempt at the figure. In ``modify_stream`` (seed 3) 11 of 19,951
+       price-changing modifies left fewer than 32 visible levels while the
+       side held 48, and the longest such stretch lasted 11 cycles. With one
+       bank, 19,945 did, for up to 39,893 cycles. Every record was exact. The
+       requirement's 8-cycle figure covers deletes and executes, which met it
+       in ``drain`` (at most 3 cycles). In the ``levelpipe`` unit test a moved
+       level was still refilled up to 16 cycles late (130 to 152 of 498 over 8
+       cycles), and the cause is not traced. A refill context offers only its
+       first unread level of each bank, so a modify stream whose keys all fall
+       in one bank can still hold a refill off (review finding B4).
    * - K8
-     - The anchor release case has not been reproduced.
-     - Per-side level totals now release an empty side's anchor with the
-       event that empties it. The ``anchor_release`` test (24 cases of sides
-       emptied at full rate, then an add 5,000 ticks away) passes, but no
-       case reached an empty ladder above remaining levels.
+     - The anchor release case is reproduced at unit level only.
+     - The ``levelpipe`` cases ovf_gap and ovf_tail drain sides whose last
+       levels lie only in the overflow store at the full rate, with events
+       arriving while refills are in flight. Every result equals the unit's
+       model, the settled ladder equals the model's best 34 levels, and no
+       book goes stale. The top-level ``empty_ladder`` test reaches the case
+       and fails (K26).
    * - K9
      - Order-table entries of events behind an event that finds the overflow
        store full.
@@ -142,12 +158,15 @@ reasoning or by a probe. Each line gives the reason.
        and then empty the book so that every level shows as the touch. They
        take no snapshot.
    * - K14
-     - A level lost by a spill is reported with the next record of the book
-       when the overflow store had 64 or more free entries at the trigger.
-     - Only a record whose slide starts with fewer than 64 free entries is
-       parked. Otherwise the trigger's own record has already left, and
-       events of the book already in flight behind it are applied, although
-       the model treats them as events of a stale book (review finding A10).
+     - A level lost by a spill is reported with the book's next record when
+       other books take more than 64 overflow entries between the trigger and
+       the spill.
+     - The record of a better slide is parked when the overflow occupancy plus
+       the side's levels outside the overflow store exceeds 192, one cycle
+       before the trigger. Events of the book already started behind the
+       trigger are applied, where the model treats them as events of a stale
+       book (review finding A10). ``ovf_fill`` reports all three of its spills
+       on the spilling event.
    * - K15
      - A modify with both changes deeper than the window that wraps a
        quantity or finds the overflow store full does not drop the book's
@@ -155,9 +174,12 @@ reasoning or by a probe. Each line gives the reason.
      - The second change's result returns in S+6, after the next event's
        ladder pass in S+3 has committed.
    * - K16
-     - A slide started by an append pass always takes the move engine.
-     - Only event passes carry the change checks of the fast path. An append
-       changes the top only when the ladder was empty.
+     - An append pass takes the fast path only while no event of its book is
+       between its start and its last store write.
+     - The fast path's change checks cover only the events of an event pass,
+       and an append can meet events of its book at any stage, so otherwise it
+       takes the move engine. How often appends take the fast path is not
+       measured.
    * - K17
      - OVF_LEVEL's high water can exceed the model's.
      - The model takes the high water once per event, after the event's
@@ -167,12 +189,13 @@ reasoning or by a probe. Each line gives the reason.
        counted. The ``errors`` test (seed 4) reads 0x0002_0000 where the
        model gives 0x0001_0000.
    * - K18
-     - A held write drains only into the level store.
-     - An entry whose key lies deeper than the new window after the slide
-       waits for ever, and the level is then held only by the ladder. This
-       needs a second add that moves the touch more than a window better
-       before the first held write has drained, a few cycles. No test
-       reaches it and no check asserts it.
+     - A held write left deeper than the window is moved to the overflow
+       store, on a path no test reaches.
+     - No test reaches the move, its loss into a full store, or the redirect
+       of an overflow change onto a waiting entry. A bound checker asserts
+       that an entry leaves within 64 cycles in which held writes are enabled
+       once its key has a store, and a flow that keeps slot B or the overflow
+       port busy in every free cycle could exceed that bound.
    * - K19
      - ``sdw_sched.sv`` holds more than 600 lines of logic.
      - The event path, the overflow port, the level totals, the stale
@@ -180,10 +203,11 @@ reasoning or by a probe. Each line gives the reason.
        writes and parked records are already split out.
    * - K20
      - The walk's window search starts strictly after the anchor key.
-     - Find-next cannot search from a key before the window, so a level at
-       exactly the anchor key would be missed. The touch of a quiet book lies
-       in the guard band, at least 256 keys above the anchor, so that key
-       holds no level.
+     - Find-next cannot search from a key before the window. A level lies at
+       the anchor key only as the touch, between the event that creates it and
+       that event's slide. The walk waits out slides and starts its first
+       search at least 4 cycles after SNAP_BEGIN, so a level missed this way
+       was created during the walk, which the record rules allow.
    * - K21
      - A book cleared often under full-rate traffic holds the input.
      - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input
@@ -208,37 +232,75 @@ reasoning or by a probe. Each line gives the reason.
        bypass. It keeps the ports and the stage plan, and its unit test
        counts chained passes and selections taken from the result register.
    * - K24
-     - Eight top-level tests fail: ``uc3_limit_move``, ``uc3_walk``,
-       ``slide_corners``, ``slide_drain``, ``sliding_cases``, ``ovf_fill``,
-       ``ovf_recovery`` and ``snapshot``.
+     - Seven top-level tests fail on the slide budget, latency or held-off
+       input, and ``ovf_fill`` stops on a checker: ``uc3_limit_move``,
+       ``uc3_walk``, ``slide_corners``, ``slide_drain``, ``sliding_cases``,
+       ``snapshot`` and ``ovf_fill``.
      - They stay in the suite and are listed in ``dv/tb/known_failures``, so
-       ``make test`` reports them without failing. In all of them every
-       record equals the model except the stale flag of three ``ovf_fill``
-       records. ``uc3_limit_move`` (seed 21) matched all 790 slides to their
-       pulses, but 696 of the 740 slides that moved at most 4 levels took over
-       24 cycles (at most 114), 6,207 records came later than 10 cycles (at
-       most 93, 4,198 of them behind a slide of their own book) and
-       ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22) kept all 300,000
-       records exact, but the block moved its anchors 8,036 times where the
-       model slid 12,952 times (5,031 model slides never matched), so
-       OVF_LEVEL ends at 80 where the model has 51. With more levels left in
-       the overflow store, which refills do not search (K2), ladders stayed
-       below 32 visible levels for long stretches, and records were up to 253
-       cycles late. The cause of the missing anchor moves is not found yet.
-       ``slide_corners``, ``slide_drain`` and
-       ``sliding_cases`` fail on records of their own book held behind a
-       slide and on held-off input (K1); one slide of 3 levels in
-       ``slide_corners`` took 61 cycles. ``ovf_fill`` (seed 23) sees a level
-       lost by a spill into a full store reported one record late, so the
-       spilling event shows stale 0 and CNT_ERR[8] is one short (K14).
-       ``ovf_recovery`` (seed 19) sees deletes leave 31 visible levels for up
-       to 488 cycles while the side's next levels lie in the overflow store,
-       which refills do not search (K2). ``snapshot`` (seed 16) ends every walk
-       with the consumer's book equal to the model's, including walks through
-       the 500-level drain, but events of a walked book wait up to 67 cycles
-       and ``s_axis_tready`` fell 5 times (K3).
+       ``make test`` reports them without failing. Every record that these
+       tests compare equals the model. ``uc3_limit_move`` (seed 21) matched
+       all 790 slides to their pulses, but 578 of the 740 slides that moved at
+       most 4 levels took over 24 cycles (at most 71), 5,084 records came
+       later than 10 cycles (at most 69, 3,141 of them behind a slide of their
+       own book) and ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22) kept
+       all 300,000 records exact and matched all 12,952 of the model's slides,
+       with CNT_SLIDE and OVF_LEVEL (51, high water 70) equal to the model,
+       but 3,637 slides took over 24 cycles (at most 79), 12,381 records were
+       late (at most 55) and ``s_axis_tready`` fell (K1). ``slide_corners``
+       (74 slides matched, 15 over 24 cycles, at most 47), ``slide_drain`` (a
+       spill of 128 levels held its book for 341 cycles) and ``sliding_cases``
+       fail on records of their own book held behind a slide and on held-off
+       input (K1). ``snapshot`` (seed 16) kept its latency at 10 cycles with
+       no held-off input and ended every walk with the consumer's book equal
+       to the model's, and failed on two SNAP_STATUS reads that the model
+       predicted as 0. The model now leaves SNAP_STATUS and CNT_SNAPSHOT to
+       the test, which checks them against the walks it starts, and the suite
+       has not been rerun since. ``ovf_fill`` (seed 23) stops at 51,619 ns on
+       the held-write wait checker (K18), after its first ERR_OVF_FULL was
+       reported as the model predicts.
    * - K25
-     - The FIFO unit test misses a write enable that ignores ``full``.
-     - A mutant with ``!full`` removed from the write enable survived that
-       test in a trial run of the mutant runner. The FIFO's users and bound
-       checker were not part of that run.
+     - The FIFO's handling of a push while full and a pop while empty is
+       checked only in one build of its unit test.
+     - The bound checker forbids those requests, so the FIFO unit test checks
+       them in a second build without the checker, which kills a write enable
+       that ignores ``full``. No document states that the FIFO drops such a
+       push.
+   * - K26
+     - ``empty_ladder`` fails on latency and held-off input.
+     - Sides whose last near levels are deleted at full rate while the anchor
+       slides and restores overflow levels. All 1,408 records equal the model,
+       no ladder ran empty above levels, and CNT_SLIDE and OVF_LEVEL equal the
+       model, but 10 records came late (at most 19 cycles), 20 deletes left a
+       visible deficit for up to 7 cycles, and ``s_axis_tready`` fell (K1).
+   * - K27
+     - ``window_empty`` fails on slide time and latency.
+     - Sides whose window empties while the overflow store holds their levels
+       slide to their first overflow level. All 472 records, CNT_SLIDE (30)
+       and OVF_LEVEL equal the model, but slides that moved 1 level took up to
+       144 cycles, 4 records came late (at most 54 cycles) and
+       ``s_axis_tready`` fell (K1).
+   * - K28
+     - ``deep_refill`` fails on refill time and latency.
+     - Sides drained through levels whose deeper half lies in the overflow
+       store. All 772 records equal the model and no ladder ran empty above
+       levels, but 75 of 406 deletes and executes left a visible deficit for
+       up to 103 cycles against the 8-cycle figure, because refills from the
+       overflow store search one at a time (K2), and 121 records came late (at
+       most 99 cycles, K1).
+   * - K29
+     - The held-write buffer can overflow, and a held write moved to the
+       overflow store can race a worse slide (review findings B1 and B2).
+     - Held writes drain only while no slide context moves levels, so during a
+       long slide new best levels of more than 8 other books find the buffer
+       full and are dropped without an error. A held entry moved to the
+       overflow store while a fast worse slide passes its checks can leave the
+       store holding a key inside the window. Both are data corruption, shown
+       by reasoning and not reproduced by any test.
+   * - K30
+     - A slide decided after the engine took its side's target can be lost
+       (review finding B3).
+     - The slot that keeps such a slide is shared by every side, so a second
+       side's held-back slide overwrites the first, and a decision in the
+       cycle a context takes the target rewrites a target already taken. The
+       side keeps an anchor whose guard band does not hold its touch until its
+       next event.

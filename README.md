@@ -40,10 +40,12 @@ deeper levels in a shared overflow store.
   window. Anchors slide in 64-tick steps when the touch leaves the guard
   band. A slide with nothing to move switches the anchor without stopping any
   event. A slide that moves levels spills them to or restores them from the
-  overflow store while its own book waits in an 8-beat ingress hold buffer
-  and other books keep flowing.
-- Snapshot walk of one book through APB, in short chunks taken while the book
-  is quiet, with its records in the same stream as the book's event records.
+  overflow store in one of four slide contexts, while its own book waits in
+  an 8-beat ingress hold buffer and other books keep flowing. Refills continue
+  into the overflow store when a side's window holds no further level.
+- Snapshot walk of one book through APB, read in the cycles that events leave
+  without holding any book, with its records in the same stream as the book's
+  event records.
 - APB4 registers with sticky errors, counters, overflow and stash levels, an
   interrupt, and a C register header in `sw/sdw_regs.h`.
 
