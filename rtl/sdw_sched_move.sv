@@ -273,6 +273,8 @@ module sdw_sched_move
   assign clear_grant      = first_of(ctx_clear_valid);
   assign switch_grant     = slide_move_fast_s6 ? '0 : first_of(ctx_switch_valid);
 
+  logic ovf_load;
+
   assign ctx_kill_ready   = kill_grant;
   assign ctx_find_ready   = find_grant;
   assign ctx_read_ready   = sched_move_read_ready ? read_grant : '0;
@@ -316,7 +318,6 @@ module sdw_sched_move
 
   // The overflow op waits in a register, which keeps the context muxes off
   // the path into the store's compare stage
-  logic                 ovf_load;
   logic                 ovf_request_q;
   ovf_op_t              ovf_op_q;
   logic    [MoverW-1:0] ovf_mover_q;
