@@ -482,13 +482,13 @@ exist, so a walk of an empty book is SNAP_BEGIN and SNAP_END.
 
 The figures of the walk are given in the table below.
 
-=================================================  ===========
-Figure                                             Value
-=================================================  ===========
-Pending walk records, at most                      4
-Cycles from SNAP_BEGIN to first search, at least  4
-Cycles a walk record waits before it is forced     16
-=================================================  ===========
+==================================================  ===========
+Figure                                              Value
+==================================================  ===========
+Pending walk records, at most                       4
+Cycles from SNAP_BEGIN to first search, at least    4
+Cycles a walk record waits before it is forced      16
+==================================================  ===========
 
 Output Priority
 ---------------
@@ -678,8 +678,9 @@ S       ingress    Decode, stale and sequence checks, epoch, set hashes
 S+1     ordtab     Both halves read, stash compare
 S+2     ordtab     Way match, placement, level changes formed; book's ladders
                    selected
-S+3     ladder     Window check, compare and shift, write back, new tops
-S+4     deep       Level and leaf read for the first change below the ladder
+S+3     ladder     Window check, compare and shift, new tops
+S+4     deep       Level and leaf read for the first change below the ladder,
+                   ladder write-back
 S+5     deep       Level update; second read for a modify
 S+6     egress     Record built and queued
 S+7     egress     Beat 0 valid

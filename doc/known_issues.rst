@@ -189,18 +189,24 @@ reasoning or by a probe. Each line gives the reason.
        counted. The ``errors`` test (seed 4) reads 0x0002_0000 where the
        model gives 0x0001_0000.
    * - K18
-     - A held write left deeper than the window is moved to the overflow
-       store, on a path no test reaches.
-     - No test reaches the move, its loss into a full store, or the redirect
-       of an overflow change onto a waiting entry. A bound checker asserts
-       that an entry leaves within 64 cycles in which held writes are enabled
-       once its key has a store, and a flow that keeps slot B or the overflow
-       port busy in every free cycle could exceed that bound.
+     - A held write left deeper than the window waits for the overflow store's
+       port without a bound.
+     - Such an entry is moved to the overflow store in a cycle that events and
+       the move engine leave on that port. A bound checker asserts that an
+       entry leaves within 64 cycles in which held writes are enabled once its
+       key has a store, and it fires in ``ovf_fill`` (seed 23) at 51,619 ns,
+       while one book fills the overflow store at the full rate. Whether the
+       entry was starved of the port or kept retrying against a full store has
+       not been traced. No other test reaches the move, its loss into a full
+       store, or the redirect of an overflow change onto a waiting entry.
    * - K19
-     - ``sdw_sched.sv`` holds more than 600 lines of logic.
+     - ``sdw_sched.sv`` holds more than 600 lines of logic (1,453 lines), and
+       ``sdw_sched_refill.sv``, ``sdw_sched_refill_ctx.sv``, ``sdw_snap.sv``
+       and ``sdw_ordtab.sv`` are near that size.
      - The event path, the overflow port, the level totals, the stale
-       requests and the anchors are in one module. The slide engine, held
-       writes and parked records are already split out.
+       requests and the anchors are in one module. The slide trigger, the
+       move engine and its contexts, held writes and parked records are
+       already split out.
    * - K20
      - The walk's window search starts strictly after the anchor key.
      - Find-next cannot search from a key before the window. A level lies at
@@ -232,14 +238,14 @@ reasoning or by a probe. Each line gives the reason.
        bypass. It keeps the ports and the stage plan, and its unit test
        counts chained passes and selections taken from the result register.
    * - K24
-     - Seven top-level tests fail on the slide budget, latency or held-off
-       input, and ``ovf_fill`` stops on a checker: ``uc3_limit_move``,
-       ``uc3_walk``, ``slide_corners``, ``slide_drain``, ``sliding_cases``,
-       ``snapshot`` and ``ovf_fill``.
+     - Six top-level tests fail on the slide budget, latency, held-off input
+       or a register read, and ``ovf_fill`` stops on a checker. They are
+       ``uc3_limit_move``, ``uc3_walk``, ``slide_corners``, ``slide_drain``,
+       ``sliding_cases``, ``snapshot`` and ``ovf_fill``.
      - They stay in the suite and are listed in ``dv/tb/known_failures``, so
-       ``make test`` reports them without failing. Every record that these
-       tests compare equals the model. ``uc3_limit_move`` (seed 21) matched
-       all 790 slides to their pulses, but 578 of the 740 slides that moved at
+       ``make test`` reports them without failing. The failures they print
+       are late records, slow slides, held-off input and register reads.
+       ``uc3_limit_move`` (seed 21) matched all 790 slides to their pulses, but 578 of the 740 slides that moved at
        most 4 levels took over 24 cycles (at most 71), 5,084 records came
        later than 10 cycles (at most 69, 3,141 of them behind a slide of their
        own book) and ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22) kept

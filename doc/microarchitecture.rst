@@ -18,19 +18,19 @@ even ladder cycles carry refill appends.
 The units exchange the packed structs of ``sdw_pkg``. The table below lists
 the buses between units and the cycle in which each is valid.
 
-==============================  =========  ==================================
-Bus                             Cycle      Content
-==============================  =========  ==================================
-ingress_ordtab_event_s0         S          Checked event, combinational
-ordtab_sched_sel_book_s2        S+2        Book whose ladders are selected
-ordtab_sched_event_s3           S+3        Order resolved, level changes
-sched_ladder_op_s3              S+3        Ladder pass, commit arrives late
-ladder_sched_result_s4          S+4        Tops, change results, status
-sched_deep_a/b_*_s4             S+4        Store accesses of the two changes
-sched_ovf_op                    S+3, S+4   Overflow change of the event
-ovf_sched_result                S+5, S+6   Overflow level after the change
-sched_egress_done_s6            S+6 to S+9 Completed event for the record
-==============================  =========  ==================================
+==============================  ==========  ==================================
+Bus                             Cycle       Content
+==============================  ==========  ==================================
+ingress_ordtab_event_s0         S           Checked event, combinational
+ordtab_sched_sel_book_s2        S+2         Book whose ladders are selected
+ordtab_sched_event_s3           S+3         Order resolved, level changes
+sched_ladder_op_s3              S+3         Ladder pass, commit arrives late
+ladder_sched_result_s4          S+4         Tops, change results, status
+sched_deep_a/b_*_s4             S+4         Store accesses of the two changes
+sched_ovf_op                    S+3, S+4    Overflow change of the event
+ovf_sched_result                S+5, S+6    Overflow level after the change
+sched_egress_done_s6            S+6 to S+9  Completed event for the record
+==============================  ==========  ==================================
 
 Order Table
 ===========
