@@ -130,6 +130,9 @@ module sdw_sched_move
   logic       [NumMovers-1:0] ctx_done;
   logic                       ovf_room_q;
 
+  // Side handed to an idle context, chosen below
+  book_side_t                 start_side;
+
   for (genvar c = 0; c < NumMovers; c++) begin : g_ctx
     sdw_sched_move_ctx u_ctx (
         .clk                      (clk),
@@ -202,7 +205,6 @@ module sdw_sched_move
   logic       [NumBookSides-1:0] waiting;
   logic       [NumBookSides-1:0] finished;
   logic                          start_found;
-  book_side_t                    start_side;
   logic                          idle_found;
   logic       [      MoverW-1:0] idle_mover;
 
