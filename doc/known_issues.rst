@@ -238,30 +238,25 @@ reasoning or by a probe. Each line gives the reason.
        bypass. It keeps the ports and the stage plan, and its unit test
        counts chained passes and selections taken from the result register.
    * - K24
-     - Six top-level tests fail on the slide budget, latency, held-off input
-       or a register read, and ``ovf_fill`` stops on a checker. They are
+     - Five top-level tests fail on the slide budget, latency or held-off
+       input, and ``ovf_fill`` stops on a checker. They are
        ``uc3_limit_move``, ``uc3_walk``, ``slide_corners``, ``slide_drain``,
-       ``sliding_cases``, ``snapshot`` and ``ovf_fill``.
+       ``sliding_cases`` and ``ovf_fill``.
      - They stay in the suite and are listed in ``dv/tb/known_failures``, so
        ``make test`` reports them without failing. The failures they print
-       are late records, slow slides, held-off input and register reads.
+       are late records, slow slides and held-off input.
        ``uc3_limit_move`` (seed 21) matched all 790 slides to their pulses, but 578 of the 740 slides that moved at
        most 4 levels took over 24 cycles (at most 71), 5,084 records came
        later than 10 cycles (at most 69, 3,141 of them behind a slide of their
-       own book) and ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22) kept
-       all 300,000 records exact and matched all 12,952 of the model's slides,
+       own book) and ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22)
+       matched all 12,952 of the model's slides,
        with CNT_SLIDE and OVF_LEVEL (51, high water 70) equal to the model,
        but 3,637 slides took over 24 cycles (at most 79), 12,381 records were
        late (at most 55) and ``s_axis_tready`` fell (K1). ``slide_corners``
        (74 slides matched, 15 over 24 cycles, at most 47), ``slide_drain`` (a
        spill of 128 levels held its book for 341 cycles) and ``sliding_cases``
        fail on records of their own book held behind a slide and on held-off
-       input (K1). ``snapshot`` (seed 16) kept its latency at 10 cycles with
-       no held-off input and ended every walk with the consumer's book equal
-       to the model's, and failed on two SNAP_STATUS reads that the model
-       predicted as 0. The model now leaves SNAP_STATUS and CNT_SNAPSHOT to
-       the test, which checks them against the walks it starts, and the suite
-       has not been rerun since. ``ovf_fill`` (seed 23) stops at 51,619 ns on
+       input (K1). ``ovf_fill`` (seed 23) stops at 51,619 ns on
        the held-write wait checker (K18), after its first ERR_OVF_FULL was
        reported as the model predicts.
    * - K25

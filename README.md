@@ -73,11 +73,11 @@ what is missing and runs the same command.
 
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
-compared bit for bit with the C reference model. Ten top-level tests fail and
+compared bit for bit with the C reference model. Nine top-level tests fail and
 are reported as known failures (`dv/tb/known_failures`, K24 and K26 to K28 in
 `doc/known_issues.rst`). The failures they print are late records, slow
-slides, slow refills, held-off input and, in `snapshot`, two register reads,
-and `ovf_fill` stops on a checker. Their figures are marked below.
+slides, slow refills and held-off input, and `ovf_fill` stops on a checker.
+Their figures are marked below.
 
 | Result                                                        | Target            | Measured                                  |
 |---------------------------------------------------------------|-------------------|-------------------------------------------|
