@@ -211,7 +211,8 @@ Its checks are listed in the table below.
 Check               Rule
 ==================  =========================================================
 Better slide        Every leaving word has summary bit 0
-Worse slide         The side has no overflow level
+Worse slide         The side has no overflow level and no held write of the
+                    side is on its way to the overflow store
 Changes in flight   Event pass: every change with dcount +1 of the trigger
                     and of the side's event in S+4 belongs to the same store
                     under *A* and *A'*, or is held. Append pass: no event of

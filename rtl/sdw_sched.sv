@@ -1186,6 +1186,7 @@ module sdw_sched
       .sched_slide_level_total   (total_q),
       .sched_slide_drain_recent  (drain_recent),
       .sched_slide_book_active   (book_storing),
+      .held_slide_ovf_pending    ('0),
       .slide_sched_park_s5       (park_s5),
       .slide_sched_book_hold     (book_hold),
       .slide_sched_switch_valid  (switch_valid),

@@ -28,6 +28,7 @@ module sdw_sched_slide
     input level_total_t [NumBookSides-1:0]            sched_slide_level_total,
     input logic         [NumBookSides-1:0]            sched_slide_drain_recent,
     input logic         [    NumBooks-1:0]            sched_slide_book_active,
+    input logic         [NumBookSides-1:0]            held_slide_ovf_pending,
 
     // Records
     output logic                slide_sched_park_s5,
@@ -287,8 +288,11 @@ module sdw_sched_slide
   // only while no event of its book is between its start and its last store
   // write.
   assign quiet_s6 = event_trigger_s6 ? fits_s6 : !sched_slide_book_active[side_s6[BookSideW-1:1]];
+  // A held write on its way to the overflow store does not show in the
+  // side's overflow count yet, so a worse slide then takes the engine, which
+  // finds the level once it has landed.
   assign empty_s6 = better_s6 ? !(|(deep_slide_summary[side_s6] & mask_s6)) :
-                                sched_slide_ovf_empty[side_s6];
+                                sched_slide_ovf_empty[side_s6] && !held_slide_ovf_pending[side_s6];
   assign fast_s6  = trigger_s6 && quiet_s6 && empty_s6 &&
                     !move_slide_pending[side_s6] && !move_slide_side_moving[side_s6] &&
                     !(again_valid_q && (again_side_q == side_s6)) &&
