@@ -226,10 +226,15 @@ Engine              The side has no slide waiting for the engine, in it or
 
 A slow slide stores its target as the side's plan. A further slide of the
 same side decided before the engine has taken the plan replaces the target,
-so the engine makes both anchor moves at once. A slide decided after the
-engine has taken the plan waits in a one-entry slot and is handed to the
-engine once it lets the side go. A plan becomes void when its side loses
-its anchor, and the engine then leaves the side alone.
+so the engine makes both anchor moves at once. A context does not take the
+plan in a cycle in which its side is requested, because the request
+replaces the plan at the end of that cycle. A slide decided after the
+engine has taken the plan waits in the side's own held-back slot, where a
+later decision replaces it, and is handed to the engine once the engine
+lets the side go. Held-back slides of several sides are handed over one per
+cycle, lowest side first, in cycles that no new slow slide uses. A plan or
+a held-back slide becomes void when its side loses its anchor, and the
+engine then leaves the side alone.
 
 The move engine takes every other slide. It has four slide contexts, so up to
 four sides move levels at once, one context per side. Each cycle the lowest

@@ -259,6 +259,7 @@ module sdw_sched_move
     return request & ~(request - NumMovers'(1));
   endfunction
 
+  logic [NumMovers-1:0] kill_request;
   logic [NumMovers-1:0] kill_grant;
   logic [NumMovers-1:0] find_grant;
   logic [NumMovers-1:0] read_grant;
@@ -267,7 +268,16 @@ module sdw_sched_move
   logic [NumMovers-1:0] clear_grant;
   logic [NumMovers-1:0] switch_grant;
 
-  assign kill_grant       = first_of(ctx_kill_valid);
+  // A context does not plan in the cycle its side is requested, because the
+  // plan it would take is replaced at the end of that cycle
+  always_comb begin
+    for (int c = 0; c < NumMovers; c++) begin
+      kill_request[c] = ctx_kill_valid[c] &&
+          !(slide_move_slow_s6 && (ctx_side[c] == slide_move_side_s6));
+    end
+  end
+
+  assign kill_grant       = first_of(kill_request);
   assign find_grant       = first_of(ctx_find_valid);
   assign read_grant       = first_of(ctx_read_valid);
   assign ovf_grant        = first_of(ctx_ovf_valid);
@@ -372,7 +382,7 @@ module sdw_sched_move
   // in which the engine searches.
   assign move_sched_refill_pause = |ctx_find_valid;
 
-  assign move_sched_kill_valid   = |ctx_kill_valid;
+  assign move_sched_kill_valid   = |kill_request;
   assign move_sched_kill_side    = ctx_side[kill_mover];
 
   assign move_sched_find_valid   = |ctx_find_valid;

@@ -147,10 +147,9 @@ module sdw_sched_slide
   // events before it. A plan is void once the side has lost its anchor.
   key_t       [NumBookSides-1:0] plan_key_q;
   logic       [NumBookSides-1:0] plan_void_q;
-  logic                          again_valid_q;
-  book_side_t                    again_side_q;
-  key_t                          again_key_q;
-  logic                          again_void_q;
+  logic       [NumBookSides-1:0] again_valid_q;
+  key_t       [NumBookSides-1:0] again_key_q;
+  logic       [NumBookSides-1:0] again_void_q;
   logic                          trigger_s6;
   book_side_t                    side_s6;
   key_t                          target_s6;
@@ -180,8 +179,8 @@ module sdw_sched_slide
       anchored_s5 = 1'b1;
       anchor_s5   = slide_sched_switch_key;
     end
-    if (again_valid_q && !again_void_q && (again_side_q == cand_side_s5)) begin
-      anchor_s5 = again_key_q;
+    if (again_valid_q[cand_side_s5] && !again_void_q[cand_side_s5]) begin
+      anchor_s5 = again_key_q[cand_side_s5];
     end
     if (trigger_s6 && (side_s6 == cand_side_s5)) begin
       anchored_s5 = 1'b1;
@@ -295,7 +294,7 @@ module sdw_sched_slide
                                 sched_slide_ovf_empty[side_s6] && !held_slide_ovf_pending[side_s6];
   assign fast_s6  = trigger_s6 && quiet_s6 && empty_s6 &&
                     !move_slide_pending[side_s6] && !move_slide_side_moving[side_s6] &&
-                    !(again_valid_q && (again_side_q == side_s6)) &&
+                    !again_valid_q[side_s6] &&
                     !sched_slide_drain_recent[side_s6] &&
                     !(slide_sched_switch_valid && (slide_sched_switch_side == side_s6));
   assign slow_s6 = trigger_s6 && !fast_s6;
@@ -305,46 +304,65 @@ module sdw_sched_slide
   // ---------------------------------------------------------------------------
   // A slide decided while the side's last one still waits for the engine
   // replaces its target and is counted at once. One decided after the engine
-  // has taken the side's plan waits here and is requested again once the
-  // engine lets the side go.
-  logic       merge_s6;
-  logic       again_s6;
-  logic       again_issue;
-  logic       request;
-  book_side_t request_side;
-  key_t       request_key;
+  // has taken the side's plan waits in the side's own held-back slot and is
+  // requested again once the engine lets the side go. The engine does not
+  // plan a side in the cycle that side is requested, so a target is never
+  // replaced after it has been taken.
+  logic                          merge_s6;
+  logic                          again_s6;
+  logic                          fresh_s6;
+  logic       [NumBookSides-1:0] again_ready;
+  logic                          again_found;
+  book_side_t                    again_side;
+  logic                          again_issue;
+  logic                          request;
+  book_side_t                    request_side;
+  key_t                          request_key;
 
-  assign merge_s6    = slow_s6 && ((move_slide_pending[side_s6] && !move_slide_side_moving[side_s6]) ||
-                                   (again_valid_q && (again_side_q == side_s6)));
-  assign again_s6    = slow_s6 && (move_slide_side_moving[side_s6] ||
-                                   (again_valid_q && (again_side_q == side_s6)));
-  assign again_issue = again_valid_q && !move_slide_pending[again_side_q] && !slow_s6;
+  assign merge_s6 = slow_s6 && ((move_slide_pending[side_s6] && !move_slide_side_moving[side_s6]) ||
+                                again_valid_q[side_s6]);
+  assign again_s6 = slow_s6 && (move_slide_side_moving[side_s6] || again_valid_q[side_s6]);
+  assign fresh_s6 = slow_s6 && !again_s6;
+
+  // Lowest held-back side that the engine has let go
+  always_comb begin
+    again_ready = again_valid_q & ~move_slide_pending;
+    if (again_s6) again_ready[side_s6] = 1'b0;
+    again_found = 1'b0;
+    again_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (again_ready[s]) begin
+        again_found = 1'b1;
+        again_side  = book_side_t'(s);
+      end
+    end
+  end
+
+  assign again_issue = again_found && !fresh_s6;
 
   always_comb begin
-    request      = (slow_s6 && !again_s6) || again_issue;
-    request_side = again_issue ? again_side_q : side_s6;
-    request_key  = again_issue ? again_key_q : target_s6;
+    request      = fresh_s6 || again_issue;
+    request_side = again_issue ? again_side : side_s6;
+    request_key  = again_issue ? again_key_q[again_side] : target_s6;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      again_valid_q <= 1'b0;
-      again_side_q  <= '0;
-      again_void_q  <= 1'b0;
+      again_valid_q <= '0;
+      again_void_q  <= '0;
       plan_void_q   <= '0;
     end else begin
-      if (again_s6) begin
-        again_valid_q <= 1'b1;
-        again_side_q  <= side_s6;
-        again_void_q  <= 1'b0;
-      end else if (again_issue) begin
-        again_valid_q <= 1'b0;
-      end else if (!sched_slide_anchor_valid[again_side_q]) begin
-        again_void_q <= 1'b1;
-      end
       for (int s = 0; s < NumBookSides; s++) begin
+        if (again_s6 && (side_s6 == book_side_t'(s))) begin
+          again_valid_q[s] <= 1'b1;
+          again_void_q[s]  <= 1'b0;
+        end else if (again_issue && (again_side == book_side_t'(s))) begin
+          again_valid_q[s] <= 1'b0;
+        end else if (!sched_slide_anchor_valid[s]) begin
+          again_void_q[s] <= 1'b1;
+        end
         if (request && (request_side == book_side_t'(s))) begin
-          plan_void_q[s] <= again_issue && again_void_q;
+          plan_void_q[s] <= again_issue && again_void_q[s];
         end else if (!sched_slide_anchor_valid[s]) begin
           plan_void_q[s] <= 1'b1;
         end
@@ -353,7 +371,7 @@ module sdw_sched_slide
   end
 
   always_ff @(posedge clk) begin
-    if (again_s6) again_key_q <= target_s6;
+    if (again_s6) again_key_q[side_s6] <= target_s6;
     if (request) plan_key_q[request_side] <= request_key;
   end
 
@@ -463,9 +481,8 @@ module sdw_sched_slide
   // lost level reaches the park buffer only then and must patch the parked
   // record of its trigger.
   always_comb begin
-    slide_sched_side_busy = move_slide_busy | pending_last_q;
+    slide_sched_side_busy = move_slide_busy | pending_last_q | again_valid_q;
     if (trigger_s6) slide_sched_side_busy[side_s6] = 1'b1;
-    if (again_valid_q) slide_sched_side_busy[again_side_q] = 1'b1;
     for (int b = 0; b < NumBooks; b++) begin
       slide_sched_book_hold[b] = slide_sched_side_busy[book_side(book_t'(b), SideBid)] ||
           slide_sched_side_busy[book_side(book_t'(b), SideAsk)];

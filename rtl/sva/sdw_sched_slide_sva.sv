@@ -7,28 +7,102 @@ module sdw_sched_slide_sva
 (
     input logic                               clk,
     input logic                               rst_n,
+    input logic                               cand_valid_s5,
+    input book_side_t                         cand_side_s5,
+    input side_top_t                          cand_top_s5,
+    input logic                               trigger_s6,
     input logic                               slow_s6,
     input logic                               merge_s6,
     input logic                               again_s6,
     input book_side_t                         side_s6,
-    input logic                               again_valid_q,
-    input book_side_t                         again_side_q,
+    input key_t                               target_s6,
+    input logic       [NumBookSides-1:0]      again_valid_q,
+    input key_t       [NumBookSides-1:0]      again_key_q,
+    input logic       [NumBookSides-1:0]      again_void_q,
     input key_t       [NumBookSides-1:0]      plan_key_q,
     input logic       [NumBookSides-1:0]      plan_void_q,
     input logic       [NumBookSides-1:0]      unmoved,
     input logic       [NumBookSides-1:0][1:0] owed_q,
+    input logic       [NumBookSides-1:0]      anchor_valid,
+    input key_t       [NumBookSides-1:0]      anchor_key,
+    input logic       [NumBookSides-1:0]      move_pending,
+    input logic       [NumBookSides-1:0]      move_moving,
+    input logic                               switch_valid,
+    input book_side_t                         switch_side,
+    input key_t                               switch_key,
     input logic                               move_switch_valid,
     input book_side_t                         move_switch_side,
     input key_t                               move_switch_key
 );
 
   // ---------------------------------------------------------------------------
-  // Held-back slot
+  // No decided slide is lost
   // ---------------------------------------------------------------------------
-  // The slot holds one side, so a second side must never need it
-  again_one_side :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   again_s6 && again_valid_q |-> again_side_q == side_s6);
+  // The checker keeps the top of every side from the passes that reach S+5
+  // and checks it against the anchor the side will hold once every slide
+  // decided so far has been made. A slide lost after its decision leaves
+  // that anchor with a guard band that does not hold the top.
+  localparam key_t GuardLowKey = key_t'(GuardLow);
+  localparam key_t GuardHighKey = key_t'(GuardHigh);
+
+  side_top_t [NumBookSides-1:0] top_q;
+  logic      [NumBookSides-1:0] top_valid_q;
+  key_t      [NumBookSides-1:0] reference;
+  key_t      [NumBookSides-1:0] distance;
+  logic      [NumBookSides-1:0] top_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      top_valid_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (!anchor_valid[s]) begin
+          top_valid_q[s] <= 1'b0;
+        end else if (cand_valid_s5 && (cand_side_s5 == book_side_t'(s))) begin
+          top_valid_q[s] <= cand_top_s5.valid;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cand_valid_s5) top_q[cand_side_s5] <= cand_top_s5;
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      reference[s] = anchor_key[s];
+      if (move_pending[s] && !plan_void_q[s]) reference[s] = plan_key_q[s];
+      if (switch_valid && (switch_side == book_side_t'(s))) reference[s] = switch_key;
+      if (again_valid_q[s] && !again_void_q[s]) reference[s] = again_key_q[s];
+      if (trigger_s6 && (side_s6 == book_side_t'(s))) reference[s] = target_s6;
+      distance[s] = top_q[s].level.key - reference[s];
+      top_held[s] = !top_valid_q[s] || !anchor_valid[s] ||
+          (!($signed(distance[s]) < $signed(GuardLowKey)) &&
+           !($signed(GuardHighKey) < $signed(distance[s])));
+    end
+  end
+
+  slide_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) &top_held);
+
+  // ---------------------------------------------------------------------------
+  // Held-back slots
+  // ---------------------------------------------------------------------------
+  // A slot is filled only while the engine has taken the side's plan or
+  // while the slot already waits
+  logic [NumBookSides-1:0] again_filled;
+  logic [NumBookSides-1:0] again_ok;
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      again_filled[s] = again_s6 && (side_s6 == book_side_t'(s));
+      again_ok[s] = !again_filled[s] || move_moving[s] || again_valid_q[s];
+    end
+  end
+
+  again_while_moving :
+  assert property (@(posedge clk) disable iff (!rst_n) &again_ok);
 
   again_is_slow :
   assert property (@(posedge clk) disable iff (!rst_n) (merge_s6 || again_s6) |-> slow_s6);
@@ -36,7 +110,7 @@ module sdw_sched_slide_sva
   // ---------------------------------------------------------------------------
   // Engine follows the plan
   // ---------------------------------------------------------------------------
-  // A held-back slide does not touch the plan the engine has taken
+  // A later slide does not touch the plan the engine has taken
   switch_to_plan :
   assert property (@(posedge clk) disable iff (!rst_n)
                    move_switch_valid |->
@@ -63,16 +137,29 @@ endmodule
 bind sdw_sched_slide sdw_sched_slide_sva u_sdw_sched_slide_sva (
     .clk              (clk),
     .rst_n            (rst_n),
+    .cand_valid_s5    (cand_valid_s5),
+    .cand_side_s5     (cand_side_s5),
+    .cand_top_s5      (cand_top_s5),
+    .trigger_s6       (trigger_s6),
     .slow_s6          (slow_s6),
     .merge_s6         (merge_s6),
     .again_s6         (again_s6),
     .side_s6          (side_s6),
+    .target_s6        (target_s6),
     .again_valid_q    (again_valid_q),
-    .again_side_q     (again_side_q),
+    .again_key_q      (again_key_q),
+    .again_void_q     (again_void_q),
     .plan_key_q       (plan_key_q),
     .plan_void_q      (plan_void_q),
     .unmoved          (unmoved),
     .owed_q           (owed_q),
+    .anchor_valid     (sched_slide_anchor_valid),
+    .anchor_key       (sched_slide_anchor_key),
+    .move_pending     (move_slide_pending),
+    .move_moving      (move_slide_side_moving),
+    .switch_valid     (slide_sched_switch_valid),
+    .switch_side      (slide_sched_switch_side),
+    .switch_key       (slide_sched_switch_key),
     .move_switch_valid(move_slide_switch_valid),
     .move_switch_side (move_slide_switch_side),
     .move_switch_key  (move_slide_switch_key)
