@@ -277,13 +277,13 @@ module sdw_sched_move
     end
   end
 
-  assign kill_grant       = first_of(kill_request);
-  assign find_grant       = first_of(ctx_find_valid);
-  assign read_grant       = first_of(ctx_read_valid);
-  assign ovf_grant        = first_of(ctx_ovf_valid);
-  assign write_grant      = first_of(ctx_write_valid);
-  assign clear_grant      = first_of(ctx_clear_valid);
-  assign switch_grant     = slide_move_fast_s6 ? '0 : first_of(ctx_switch_valid);
+  assign kill_grant   = first_of(kill_request);
+  assign find_grant   = first_of(ctx_find_valid);
+  assign read_grant   = first_of(ctx_read_valid);
+  assign ovf_grant    = first_of(ctx_ovf_valid);
+  assign write_grant  = first_of(ctx_write_valid);
+  assign clear_grant  = first_of(ctx_clear_valid);
+  assign switch_grant = slide_move_fast_s6 ? '0 : first_of(ctx_switch_valid);
 
   logic ovf_load;
 
