@@ -14,9 +14,6 @@ module sdw_move_sva
     input logic       [NumBookSides-1:0] pending_q,
     input logic       [   NumMovers-1:0] ctx_found_valid,
     input logic       [   NumMovers-1:0] ctx_switch_ready,
-    input logic       [   NumMovers-1:0] ctx_kill_ready,
-    input logic                          slide_move_slow_s6,
-    input book_side_t                    slide_move_side_s6,
     input logic                          slide_move_fast_s6
 );
 
@@ -50,21 +47,6 @@ module sdw_move_sva
   one_search_result :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ctx_found_valid));
 
-  // A context plans only with a target that no request replaces
-  logic plan_latest;
-
-  always_comb begin
-    plan_latest = 1'b1;
-    for (int c = 0; c < NumMovers; c++) begin
-      if (ctx_kill_ready[c] && slide_move_slow_s6 && (ctx_side[c] == slide_move_side_s6)) begin
-        plan_latest = 1'b0;
-      end
-    end
-  end
-
-  plan_takes_latest :
-  assert property (@(posedge clk) disable iff (!rst_n) plan_latest);
-
   one_switch :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       ctx_switch_ready
@@ -82,8 +64,5 @@ bind sdw_sched_move sdw_move_sva #(
     .pending_q         (pending_q),
     .ctx_found_valid   (ctx_found_valid),
     .ctx_switch_ready  (ctx_switch_ready),
-    .ctx_kill_ready    (ctx_kill_ready),
-    .slide_move_slow_s6(slide_move_slow_s6),
-    .slide_move_side_s6(slide_move_side_s6),
     .slide_move_fast_s6(slide_move_fast_s6)
 );

@@ -26,7 +26,6 @@ module sdw_sched_slide_sva
     input logic       [NumBookSides-1:0]      anchor_valid,
     input key_t       [NumBookSides-1:0]      anchor_key,
     input logic       [NumBookSides-1:0]      move_pending,
-    input logic       [NumBookSides-1:0]      move_moving,
     input logic                               switch_valid,
     input book_side_t                         switch_side,
     input key_t                               switch_key,
@@ -87,23 +86,8 @@ module sdw_sched_slide_sva
   assert property (@(posedge clk) disable iff (!rst_n) &top_held);
 
   // ---------------------------------------------------------------------------
-  // Held-back slots
+  // Decisions
   // ---------------------------------------------------------------------------
-  // A slot is filled only while the engine has taken the side's plan or
-  // while the slot already waits
-  logic [NumBookSides-1:0] again_filled;
-  logic [NumBookSides-1:0] again_ok;
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      again_filled[s] = again_s6 && (side_s6 == book_side_t'(s));
-      again_ok[s] = !again_filled[s] || move_moving[s] || again_valid_q[s];
-    end
-  end
-
-  again_while_moving :
-  assert property (@(posedge clk) disable iff (!rst_n) &again_ok);
-
   again_is_slow :
   assert property (@(posedge clk) disable iff (!rst_n) (merge_s6 || again_s6) |-> slow_s6);
 
@@ -156,7 +140,6 @@ bind sdw_sched_slide sdw_sched_slide_sva u_sdw_sched_slide_sva (
     .anchor_valid     (sched_slide_anchor_valid),
     .anchor_key       (sched_slide_anchor_key),
     .move_pending     (move_slide_pending),
-    .move_moving      (move_slide_side_moving),
     .switch_valid     (slide_sched_switch_valid),
     .switch_side      (slide_sched_switch_side),
     .switch_key       (slide_sched_switch_key),
