@@ -1592,6 +1592,8 @@ int sdw_consumer_equals_model(int book)
 #define BAND_DROP      400
 #define BAND_OVF       4
 
+#define FLOW_SHARE     70
+
 #define SHARE_WARMUP   2000
 #define SHARE_STATIC   2
 #define SHARE_TAIL     24
@@ -3080,6 +3082,22 @@ static void gen_band_walk(gen_t *gen, gen_event_t *event)
   gen_band_step(gen, book, event);
 }
 
+/* The band walk with most events on the focus book, so its slides meet a
+ * stream of its own events at the full input rate */
+static void gen_flow_book(gen_t *gen, gen_event_t *event)
+{
+  int book = gen->focus_book;
+
+  if (gen_below(gen, 100) >= FLOW_SHARE) {
+    do
+      book = gen_pick_book(gen);
+    while (book == gen->focus_book && gen->books_mask != (1u << book));
+  }
+  if (gen_recover(gen, book, event))
+    return;
+  gen_band_step(gen, book, event);
+}
+
 /* -----------------------------------------------------------------------------
  * Overflow fill by one book at a time
  * -------------------------------------------------------------------------- */
@@ -3481,7 +3499,8 @@ void sdw_gen_init(unsigned seed, int profile)
   gen_setup_books(gen);
 
   if (!sliding_on && (profile == GEN_LIMIT_MOVE || profile == GEN_WALK || profile == GEN_OVF_FILL ||
-                      profile == GEN_JUMP || profile == GEN_BAND_WALK || profile == GEN_OVF_BOOK))
+                      profile == GEN_JUMP || profile == GEN_BAND_WALK || profile == GEN_OVF_BOOK ||
+                      profile == GEN_FLOW_BOOK))
     fprintf(stderr, "sdw_gen: profile %d needs sdw_model_set_sliding(1)\n", profile);
 }
 
@@ -3520,6 +3539,9 @@ void sdw_gen_next(svBitVecVal *beat)
     break;
   case GEN_BAND_WALK:
     gen_band_walk(gen_main, &event);
+    break;
+  case GEN_FLOW_BOOK:
+    gen_flow_book(gen_main, &event);
     break;
   case GEN_OVF_BOOK:
     gen_ovf_book(gen_main, &event);

@@ -74,6 +74,7 @@ extern "C" {
 #define GEN_JUMP           20
 #define GEN_BAND_WALK      21
 #define GEN_OVF_BOOK       22
+#define GEN_FLOW_BOOK      23
 
 /* Consumer beat checks */
 #define SDW_BEAT_OK           0

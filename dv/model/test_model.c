@@ -1772,6 +1772,17 @@ static void test_slide_profiles(void)
   check(moves[1] >= 2000, "band walk slides move a few levels", text);
   printf("band walk %s\n", text);
 
+  /* Band walk with 70% of the events on one book */
+  sweep(34, GEN_FLOW_BOOK, 200000, &run);
+  snprintf(text, sizeof(text), "errors 0x%x, book 2 has %ld of 200,000 events, slides %u, high water %d, guard faults %ld",
+           sdw_model_err_status(), run.book_events[2], sdw_model_slides(), sdw_model_ovf_high_water(),
+           run.guard_faults);
+  check(sdw_model_err_status() == 0 && run.guard_faults == 0 && run.stale_faults == 0, "flow book clean", text);
+  check(run.book_events[2] >= 138000 && run.book_events[2] <= 142000, "flow book share", text);
+  check(sdw_model_slides() >= 2000 && sdw_model_ovf_high_water() < 200, "flow book slides", text);
+  check(sdw_model_audit() == 0, "flow book audit", "model audit reported faults");
+  printf("flow book %s\n", text);
+
   /* One book at a time fills the store */
   sweep(0x17, GEN_OVF_BOOK, 24000, &run);
   snprintf(text, sizeof(text), "errors 0x%x, ERR_OVF_FULL %u, high water %d, stale faults %ld, slides %u",

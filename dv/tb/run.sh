@@ -39,12 +39,18 @@ declare -A seeds=(
   [window_empty]=27
   [modify_window]=28
   [deep_refill]=29
+  [slide_dr1]=30
+  [slide_dr5]=31
+  [held_many]=32
+  [slide_many_sides]=33
+  [slide_flow_rate]=34
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
 order+=" snapshot sliding_cases ovf_recovery"
 order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
 order+=" empty_ladder window_empty modify_window deep_refill"
+order+=" slide_dr1 slide_dr5 held_many slide_many_sides slide_flow_rate"
 tests=${TESTS:-$order}
 
 cd "$root"

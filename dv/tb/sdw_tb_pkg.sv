@@ -205,6 +205,7 @@ package sdw_tb_pkg;
     expect_t     pending[NumBooks][$];
     int unsigned seed;
     bit          check_latency;
+    bit          print_latency;
     int          failures;
     int          max_latency;
     longint      records;
@@ -240,6 +241,7 @@ package sdw_tb_pkg;
     function new(int unsigned seed_value);
       seed          = seed_value;
       check_latency = 1'b1;
+      print_latency = 1'b0;
       check_slides  = 1'b0;
       flush();
       failures      = 0;
@@ -461,13 +463,20 @@ package sdw_tb_pkg;
 
       same = beats.size() == entry.beats && beats[0] == entry.beat0;
       if (same && entry.beats == 2) same = beats[1] == entry.beat1;
+      latency = int'(first_valid_cycle - entry.accept_cycle);
       if (!same) begin
         mismatches++;
         report_case("record mismatch", entry, beats);
+        if (failures <= CaseReportLimit)
+          $display("  accepted at cycle %0d, beat 0 valid at cycle %0d", entry.accept_cycle,
+                   first_valid_cycle);
       end
+      if (print_latency)
+        $display("LATENCY event=%0d book=%0d type=%0d seq=%0d slid=%0d accepted=%0d latency=%0d", entry.index,
+                 book, entry.event_beat[2:0], entry.event_beat[191:160], entry.slid != 0, entry.accept_cycle,
+                 latency);
 
       // An event that slides an anchor has no latency bound
-      latency = int'(first_valid_cycle - entry.accept_cycle);
       if (entry.slid != 0) begin
         if (latency > max_slide_record_latency) max_slide_record_latency = latency;
       end else begin

@@ -587,9 +587,12 @@ module tb_top;
     wait (!restart_pending);
   endtask
 
+  bit assertions_off = 1'b0;
+
   function automatic void finish_test();
     int failures;
     fill_report();
+    if (assertions_off) fail("assertions were off");
     failures = scoreboard.failures;
     $display("RESULT test=%s seed=%0d events=%0d records=%0d max_latency=%0d stalls=%0d failures=%0d %s",
              test_name, seed, events_accepted, scoreboard.records, scoreboard.max_latency,
@@ -913,6 +916,7 @@ module tb_top;
 
   `include "tests_slide.svh"
   `include "tests_window.svh"
+  `include "tests_flow.svh"
 
   initial begin
     longint events;
@@ -925,6 +929,12 @@ module tb_top;
     scoreboard  = new(seed);
     directed    = new();
     if (!$value$plusargs("trace_io=%d", trace_until)) trace_until = 0;
+    // Diagnostic runs only: follows the data past a failing checker
+    if ($test$plusargs("assert_off")) begin
+      $display("INFO assertions off by +assert_off, so this run cannot pass");
+      $assertoff;
+      assertions_off = 1'b1;
+    end
     if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 64'd40_000_000;
     $display("INFO test=%s seed=%0d", test_name, seed);
 
@@ -1032,6 +1042,11 @@ module tb_top;
       "window_empty":   test_window_empty();
       "modify_window":  test_modify_window();
       "deep_refill":    test_deep_refill();
+      "slide_dr1":        test_slide_dr1();
+      "slide_dr5":        test_slide_dr5();
+      "held_many":        test_held_many();
+      "slide_many_sides": test_slide_many_sides();
+      "slide_flow_rate":  test_slide_flow_rate(events > 0 ? events : 100_000);
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
