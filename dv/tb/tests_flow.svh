@@ -11,8 +11,8 @@ localparam int     FlowSerial    = 50_000;
 // -----------------------------------------------------------------------------
 // Shared helpers
 // -----------------------------------------------------------------------------
-// Anchors a multiple of 64 apart from every other book, asks above bids, so
-// no book is crossed. The first level of a side goes at anchor + 340.
+// Anchors are multiples of 64 with every ask above every bid, so no book is
+// crossed. The first level of a side goes at anchor + 340.
 function automatic longint flow_anchor(int book, int side);
   return side != 0 ? 64 * (20_000 + 200 * longint'(book)) : -64 * (19_000 + 200 * longint'(book));
 endfunction
@@ -46,7 +46,7 @@ endfunction
 
 // Ordinary events that never move a touch. An add goes to an existing level
 // when spread is 0, otherwise up to spread - 1 keys behind the touch. A
-// delete or full execute never takes the last order of the touch.
+// delete never takes the last order of the touch.
 function automatic void flow_ordinary(int books[$], int events, int spread);
   bit [OrderIdW-1:0] ids[$];
   bit [OrderIdW-1:0] id;
@@ -105,17 +105,28 @@ task automatic flow_begin();
   for (int b = 0; b < NumBooks; b++) flow_next_serial[b] = 0;
 endtask
 
+// The failure report is cut short after a few cases, so the books that
+// differ are counted here as well
 task automatic flow_snapshots(int books[$], string phase);
   int first_end = snap_total_ends;
-  foreach (books[i]) snapshot_book(books[i], 1'b1);
-  $display("INFO snapshot: %s, %0d walks ended, %0d consumer faults", phase, snap_total_ends - first_end,
-           snap_consumer_faults);
+  int differ = 0;
+  foreach (books[i]) begin
+    snapshot_book(books[i], 1'b1);
+    if (sdw_consumer_equals_model(books[i]) == 0) begin
+      differ++;
+      $display("INFO snapshot: book %0d differs from the model, %0d bid and %0d ask levels sent, model %0d/%0d",
+               books[i], snap_levels[books[i]][0], snap_levels[books[i]][1],
+               sdw_model_level_count(books[i], 0), sdw_model_level_count(books[i], 1));
+    end
+  end
+  $display("INFO snapshot: %s, %0d walks ended, %0d of %0d books differ from the model, %0d consumer faults",
+           phase, snap_total_ends - first_end, differ, books.size(), snap_consumer_faults);
 endtask
 
 task automatic flow_summary(string test);
-  $display("INFO %s: %0d records, %0d differ from the model, max latency %0d cycles over events that slide no anchor, %0d over %0d cycles, %0d cycles with s_axis_tready low and a beat offered",
+  $display("INFO %s: %0d records, %0d differ from the model, max latency %0d cycles over events that slide no anchor, %0d over %0d cycles, %0d cycles with s_axis_tready low and a beat offered, %0d slides over %0d cycles",
            test, scoreboard.records, scoreboard.mismatches, scoreboard.max_latency, scoreboard.late_count,
-           LatencyLimit, input_stalls);
+           LatencyLimit, input_stalls, scoreboard.slide_over, SlideLimit);
   if (scoreboard.outstanding() != 0) fail($sformatf("%0d records never came", scoreboard.outstanding()));
   if (scoreboard.late_count != 0)
     fail($sformatf("%0d records of events that slide no anchor came later than %0d cycles",
@@ -153,8 +164,25 @@ function automatic void dr1_worse_then_add(int book, int side, bit restore_level
   key_add(book, side, 13, a - 400, 8);
   key_add(book, side, 14, a - 400, 9);
   key_add(book, side, 15, a - 399, 4);
+
+  // Inside the old window but past the new one, so it belongs to overflow
+  key_add(book, side, 16, a + 3500, 2);
   key_delete(book, side, 13);
   key_execute(book, side, 14, 2);
+endfunction
+
+// The side loses its last level while its worse slide restores a + 4150, then
+// gets a new anchor whose window holds that key again
+function automatic void release_during_slide(int book, int side);
+  longint a = flow_anchor(book, side);
+  key_add(book, side, 0, a + 340);
+  key_add(book, side, 1, a + 300);
+  key_delete(book, side, 0);
+  key_add(book, side, 2, a + 4150, 10);
+  key_delete(book, side, 1);
+  key_delete(book, side, 2);
+  key_add(book, side, 3, a + 4000, 3);
+  key_add(book, side, 4, a + 4200, 4);
 endfunction
 
 // The worse slide restores a + 4148 into a word it also frees
@@ -179,10 +207,13 @@ task automatic test_slide_dr1();
   dr2_restore(1, 0);
   dr1_worse_then_add(2, 1, 1'b1);
   dr1_worse_then_add(2, 0, 1'b1);
+  release_during_slide(5, 1);
+  release_during_slide(5, 0);
   scoreboard.print_latency = 1'b1;
   restart(SourceDirected, 0, 0, 0);
   window_phase(test, "DR-1 and DR-2 on asks then bids, one book at a time");
   flow_list(books, 0, 3);
+  books.push_back(5);
   flow_snapshots(books, "after the review cases");
 
   // The restored level must still be found when it becomes the touch
@@ -192,7 +223,7 @@ task automatic test_slide_dr1();
   flow_snapshots(books, "after the restored levels became the touch");
   slide_test_end();
   flow_summary(test);
-  if (scoreboard.model_slides < 16) fail($sformatf("only %0d model slides", scoreboard.model_slides));
+  if (scoreboard.model_slides < 18) fail($sformatf("only %0d model slides", scoreboard.model_slides));
   window_summary(test);
 endtask
 
@@ -295,8 +326,20 @@ endtask
 // In each of books 0 to 7 the bid side slides better by an add 500 ticks above
 // its touch, spilling 2 far levels, and the ask side slides worse by deleting
 // its touch, restoring a level at a + 4300. Then the bids of books 0 and 1
-// slide better again and the asks of books 2 and 3 reverse.
+// slide better again and the asks of books 2 and 3 reverse. Books 8 to 15
+// repeat this with each second move two books behind the first, so it is
+// decided while its side's first slide runs.
 localparam int ManyBooks = 8;
+
+function automatic void many_first(int book);
+  key_add(book, 0, 300, flow_anchor(book, 0) + 340 - 500, 30);
+  key_delete(book, 1, 0);
+endfunction
+
+function automatic void many_second(int book, int side);
+  if (side == 0) key_add(book, 0, 301, flow_anchor(book, 0) + 340 - 1000, 31);
+  else key_add(book, 1, 301, flow_anchor(book, 1) + 200, 32);
+endfunction
 
 function automatic void many_build(int book);
   longint bid_levels[$] = '{3300, 4000, 4050};
@@ -321,28 +364,30 @@ task automatic test_slide_many_sides();
   int    books[$];
 
   flow_begin();
-  for (int b = 0; b < ManyBooks; b++) many_build(b);
+  for (int b = 0; b < 2 * ManyBooks; b++) many_build(b);
   interleave_books();
   restart(SourceDirected, 0, 0, 0);
   window_phase(test, "books built");
 
-  for (int b = 0; b < ManyBooks; b++) begin
-    key_add(b, 0, 300, flow_anchor(b, 0) + 340 - 500, 30);
-    key_delete(b, 1, 0);
+  for (int b = 0; b < ManyBooks; b++) many_first(b);
+  for (int b = 0; b < 4; b++) many_second(b, b / 2);
+  window_phase(test, "books 0 to 7, 16 sides slid, 4 of them again while moving");
+
+  for (int b = ManyBooks; b < 2 * ManyBooks; b++) begin
+    many_first(b);
+    if (b >= ManyBooks + 2 && b < ManyBooks + 6) many_second(b - 2, (b - ManyBooks - 2) / 2);
   end
-  for (int b = 0; b < 2; b++) key_add(b, 0, 301, flow_anchor(b, 0) + 340 - 1000, 31);
-  for (int b = 2; b < 4; b++) key_add(b, 1, 301, flow_anchor(b, 1) + 200, 32);
-  window_phase(test, "16 sides slid, 4 of them again while moving");
-  flow_list(books, 0, ManyBooks);
+  window_phase(test, "books 8 to 15, each second move two books behind its first");
+  flow_list(books, 0, 2 * ManyBooks);
   flow_snapshots(books, "after the slides");
 
   // Placement against the anchors the model holds now
-  for (int b = 0; b < ManyBooks; b++) many_probe(b, 400);
+  for (int b = 0; b < 2 * ManyBooks; b++) many_probe(b, 400);
   window_phase(test, "levels placed at each window end and near each guard band");
   flow_snapshots(books, "after the placement probes");
   slide_test_end();
   flow_summary(test);
-  if (scoreboard.model_slides < 2 * ManyBooks + 4)
+  if (scoreboard.model_slides < 4 * ManyBooks + 8)
     fail($sformatf("only %0d model slides", scoreboard.model_slides));
   window_summary(test);
 endtask
