@@ -587,7 +587,8 @@ module tb_top;
     wait (!restart_pending);
   endtask
 
-  bit assertions_off = 1'b0;
+  bit     assertions_off = 1'b0;
+  longint assert_on_cycle = 0;
 
   function automatic void finish_test();
     int failures;
@@ -929,11 +930,21 @@ module tb_top;
     scoreboard  = new(seed);
     directed    = new();
     if (!$value$plusargs("trace_io=%d", trace_until)) trace_until = 0;
-    // Diagnostic runs only: follows the data past a failing checker
+    // Diagnostic runs only: follows the data past a failing checker, and
+    // +assert_on_cycle turns the checkers back on at a given cycle
     if ($test$plusargs("assert_off")) begin
       $display("INFO assertions off by +assert_off, so this run cannot pass");
       $assertoff;
       assertions_off = 1'b1;
+      if ($value$plusargs("assert_on_cycle=%d", assert_on_cycle)) begin
+        fork
+          begin
+            while (cycle < assert_on_cycle) @(posedge clk);
+            $display("INFO assertions on again at cycle %0d", cycle);
+            $asserton;
+          end
+        join_none
+      end
     end
     if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 64'd40_000_000;
     $display("INFO test=%s seed=%0d", test_name, seed);

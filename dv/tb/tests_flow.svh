@@ -110,8 +110,12 @@ endtask
 task automatic flow_snapshots(int books[$], string phase);
   int first_end = snap_total_ends;
   int differ = 0;
+  int ends;
+  $display("INFO snapshot: %s, walks start at cycle %0d", phase, cycle);
   foreach (books[i]) begin
+    ends = snap_ends[books[i]];
     snapshot_book(books[i], 1'b1);
+    if (snap_ends[books[i]] == ends) $display("INFO snapshot: walk of book %0d did not end", books[i]);
     if (sdw_consumer_equals_model(books[i]) == 0) begin
       differ++;
       $display("INFO snapshot: book %0d differs from the model, %0d bid and %0d ask levels sent, model %0d/%0d",
@@ -359,6 +363,38 @@ function automatic void many_probe(int book, int serial);
   end
 endfunction
 
+// Both sides of books 0 to 7 slide better by 500 ticks, and each bid again by
+// 500 more, 1 to 4 events after its first, so second decisions of different
+// sides meet the engine at different points of their first slides
+function automatic void many_staggered();
+  longint bid_touch[ManyBooks];
+  longint ask_touch[ManyBooks];
+  int     due[ManyBooks];
+  bit     moved[ManyBooks];
+  int     position = 0;
+  bit     found;
+
+  for (int b = 0; b < ManyBooks; b++) begin
+    bid_touch[b] = flow_touch(b, 0, found);
+    ask_touch[b] = flow_touch(b, 1, found);
+    moved[b]     = 1'b0;
+  end
+  for (int step = 0; step < 2 * ManyBooks; step++) begin
+    if (step < ManyBooks) begin
+      key_add(step, 0, 500, bid_touch[step] - 500, 40);
+      key_add(step, 1, 500, ask_touch[step] - 500, 41);
+      position += 2;
+      due[step] = position + step % 4;
+    end
+    for (int b = 0; b < ManyBooks && b <= step; b++) begin
+      if (moved[b] || (due[b] > position && step < ManyBooks)) continue;
+      key_add(b, 0, 501, bid_touch[b] - 1000, 42);
+      moved[b] = 1'b1;
+      position++;
+    end
+  end
+endfunction
+
 task automatic test_slide_many_sides();
   string test = "slide_many_sides";
   int    books[$];
@@ -385,9 +421,13 @@ task automatic test_slide_many_sides();
   for (int b = 0; b < 2 * ManyBooks; b++) many_probe(b, 400);
   window_phase(test, "levels placed at each window end and near each guard band");
   flow_snapshots(books, "after the placement probes");
+
+  many_staggered();
+  window_phase(test, "books 0 to 7, both sides better, bids again 1 to 4 events later");
+  flow_snapshots(books, "after the staggered second slides");
   slide_test_end();
   flow_summary(test);
-  if (scoreboard.model_slides < 4 * ManyBooks + 8)
+  if (scoreboard.model_slides < 8 * ManyBooks)
     fail($sformatf("only %0d model slides", scoreboard.model_slides));
   window_summary(test);
 endtask
