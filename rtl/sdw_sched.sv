@@ -203,6 +203,7 @@ module sdw_sched
   logic                          refill_ovf_valid;
   book_side_t                    refill_ovf_side;
   key_t                          refill_ovf_key;
+  logic                          refill_ovf_urgent;
   logic                          refill_ovf_grant;
   logic                          ovf0_s3;
   logic                          ovf1_s3;
@@ -260,6 +261,7 @@ module sdw_sched
       .refill_ovf_find_valid        (refill_ovf_valid),
       .refill_ovf_find_side         (refill_ovf_side),
       .refill_ovf_find_key          (refill_ovf_key),
+      .refill_ovf_find_urgent       (refill_ovf_urgent),
       .sched_refill_ovf_grant       (refill_ovf_grant),
       .sched_refill_ovf_valid       (ovf_sched_result.valid && (owner_s2 == OwnRefill)),
       .sched_refill_ovf_num         (ovf_sched_result.num_levels),
@@ -691,11 +693,11 @@ module sdw_sched
       sched_ovf_op.dqty      = change1_s4.dqty;
       sched_ovf_op.dcount    = change1_s4.dcount;
       owner_s0               = OwnEvent1;
-    end else if (slide_ovf_valid) begin
+    end else if (slide_ovf_valid && !refill_ovf_urgent) begin
       sched_ovf_op_valid = 1'b1;
       slide_ovf_ready    = 1'b1;
       owner_s0           = OwnSlide;
-    end else if (spill_valid) begin
+    end else if (spill_valid && !refill_ovf_urgent) begin
       sched_ovf_op_valid     = 1'b1;
       sched_ovf_op           = '0;
       sched_ovf_op.kind      = OvfInsert;

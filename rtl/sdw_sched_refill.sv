@@ -8,7 +8,8 @@ module sdw_sched_refill
     parameter int unsigned NumContexts = 8,
     parameter int unsigned CtxW        = $clog2(NumContexts),
     parameter int unsigned Entries     = 4,
-    parameter int unsigned MaxPerSide  = 4
+    parameter int unsigned MaxPerSide  = 4,
+    parameter int unsigned OvfPatience = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -52,6 +53,7 @@ module sdw_sched_refill
     output logic             refill_ovf_find_valid,
     output book_side_t       refill_ovf_find_side,
     output key_t             refill_ovf_find_key,
+    output logic             refill_ovf_find_urgent,
     input  logic             sched_refill_ovf_grant,
     input  logic             sched_refill_ovf_valid,
     input  logic       [1:0] sched_refill_ovf_num,
@@ -110,6 +112,7 @@ module sdw_sched_refill
   logic       [NumContexts-1:0][CtxW-1:0] ctx_partner;
   logic       [NumContexts-1:0]           ctx_exhausted;
   key_t       [NumContexts-1:0]           ctx_end_key;
+  key_t       [NumContexts-1:0]           ctx_last_key;
   logic       [NumContexts-1:0]           ctx_cap_valid;
   logic       [NumContexts-1:0][     2:0] ctx_entries;
   logic       [NumContexts-1:0][     1:0] ctx_ready;
@@ -126,6 +129,7 @@ module sdw_sched_refill
   logic       [NumContexts-1:0]           ctx_read_return;
   logic       [NumContexts-1:0]           ctx_kill;
   logic       [NumContexts-1:0]           ctx_append;
+  logic       [NumContexts-1:0]           ctx_narrow;
 
   logic                                   issue_pred_valid;
   logic       [       CtxW-1:0]           issue_pred;
@@ -368,6 +372,8 @@ module sdw_sched_refill
   logic       [NumBookSides-1:0] side_chain;
   logic       [NumBookSides-1:0] side_short;
   logic       [NumBookSides-1:0] chain_early;
+  logic       [NumBookSides-1:0] chain_capped;
+  logic       [NumBookSides-1:0] chain_ovf_early;
   logic       [        CtxW-1:0] tail_ctx     [NumBookSides];
   logic       [          CtxW:0] side_active  [NumBookSides];
   key_t                          chain_key    [NumBookSides];
@@ -384,6 +390,8 @@ module sdw_sched_refill
   logic                          found_pair;
   logic       [        CtxW-1:0] found_last;
   key_t                          found_chain;
+  logic                          ovf_return_valid;
+  logic       [        CtxW-1:0] ovf_return_ctx;
 
   function automatic logic key_gt(input key_t a, input key_t b);
     return $signed(a) > $signed(b);
@@ -431,9 +439,26 @@ module sdw_sched_refill
       chain_early[s] = found_valid_q && (found_last == tail_ctx[s]) &&
                        ctx_active[found_tag_q] && (ctx_side[found_tag_q] == book_side_t'(s)) &&
                        (found_num_q != '0) && !found_exhausted_q && !ctx_cap_valid[tail_ctx[s]];
-      chain_key[s] = chain_early[s] ? found_chain : ctx_end_key[tail_ctx[s]];
+      // A capped tail holds every level up to its last one, so a search can
+      // follow from there while the tail drains. Overflow tails are left out
+      // because their successor would skip the window.
+      chain_capped[s] = ctx_formed[tail_ctx[s]] && !ctx_ovf_wait[tail_ctx[s]] &&
+                        !ctx_ovf_tail[tail_ctx[s]] && ctx_cap_valid[tail_ctx[s]] &&
+                        (ctx_entries[tail_ctx[s]] != '0) && !sched_refill_ovf_levels[s];
+      // An overflow result that leaves more levels starts the next overflow
+      // search of its side in the cycle it returns. Only an even-cycle result
+      // of an empty tail qualifies, so the merge cannot overrun the tail.
+      chain_ovf_early[s] = !sched_refill_phase_odd && ovf_return_valid &&
+                           (ovf_return_ctx == tail_ctx[s]) && ctx_active[ovf_return_ctx] &&
+                           (ctx_side[ovf_return_ctx] == book_side_t'(s)) &&
+                           (ctx_entries[ovf_return_ctx] == '0) &&
+                           !ctx_cap_valid[ovf_return_ctx] &&
+                           (sched_refill_ovf_num == 2'd2) && !sched_refill_ovf_exhausted;
+      chain_key[s] = chain_early[s]     ? found_chain :
+                     chain_ovf_early[s] ? sched_refill_ovf_level1.key :
+                     chain_capped[s]    ? ctx_last_key[tail_ctx[s]] : ctx_end_key[tail_ctx[s]];
       side_chain[s]  = (side_active[s] != '0) && (side_active[s] < (CtxW + 1)'(MaxPerSide)) &&
-                       (chain_early[s] ||
+                       (chain_early[s] || chain_ovf_early[s] || chain_capped[s] ||
                         (ctx_formed[tail_ctx[s]] && !ctx_ovf_wait[tail_ctx[s]] &&
                          !ctx_exhausted[tail_ctx[s]] &&
                          !ctx_cap_valid[tail_ctx[s]] &&
@@ -469,7 +494,7 @@ module sdw_sched_refill
   assign issue_pred = tail_ctx[issue_side];
   assign issue_search     = issue_pred_valid ? chain_key[issue_side] :
                                                ladder_refill_status[issue_side].horizon;
-  assign issue_ovf = issue_pred_valid && ctx_ovf_tail[issue_pred];
+  assign issue_ovf = issue_pred_valid && (ctx_ovf_tail[issue_pred] || chain_ovf_early[issue_side]);
   assign pair_wanted      = pair_found && !issue_ovf &&
                             ((side_active[issue_side] + (CtxW + 1)'(2)) <= (CtxW + 1)'(MaxPerSide));
 
@@ -511,12 +536,17 @@ module sdw_sched_refill
   // ---------------------------------------------------------------------------
   // Overflow search
   // ---------------------------------------------------------------------------
-  // One search at a time. Its result returns two cycles after the grant and
-  // belongs to the context granted, unless that context was reissued.
-  logic            ovf_found;
-  logic [CtxW-1:0] ovf_ctx;
-  logic            ovf_busy_q;
-  logic [CtxW-1:0] ovf_ctx_q;
+  // Searches of different contexts overlap. A result returns two cycles
+  // after its grant and belongs to the context granted, unless that context
+  // was killed or reissued in between.
+  localparam int unsigned OvfAgeW = $clog2(OvfPatience + 1);
+
+  logic                    ovf_found;
+  logic [        CtxW-1:0] ovf_ctx;
+  logic [             1:0] ovf_flight_valid_q;
+  logic [1:0][   CtxW-1:0] ovf_flight_ctx_q;
+  logic [NumContexts-1:0]  ctx_restart;
+  logic [     OvfAgeW-1:0] ovf_age_q;
 
   always_comb begin
     ovf_found = 1'b0;
@@ -529,22 +559,38 @@ module sdw_sched_refill
     end
   end
 
-  assign refill_ovf_find_valid = ovf_found && !ovf_busy_q;
-  assign refill_ovf_find_side  = ctx_side[ovf_ctx];
-  assign refill_ovf_find_key   = ctx_search[ovf_ctx];
+  assign refill_ovf_find_valid  = ovf_found;
+  assign refill_ovf_find_side   = ctx_side[ovf_ctx];
+  assign refill_ovf_find_key    = ctx_search[ovf_ctx];
+  assign refill_ovf_find_urgent = ovf_found && (ovf_age_q == OvfAgeW'(OvfPatience));
+
+  assign ovf_return_valid = sched_refill_ovf_valid && ovf_flight_valid_q[1];
+  assign ovf_return_ctx   = ovf_flight_ctx_q[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovf_busy_q <= 1'b0;
-    end else if (sched_refill_ovf_grant) begin
-      ovf_busy_q <= 1'b1;
-    end else if (sched_refill_ovf_valid) begin
-      ovf_busy_q <= 1'b0;
+      ovf_flight_valid_q <= '0;
+    end else begin
+      ovf_flight_valid_q[0] <= sched_refill_ovf_grant && !ctx_restart[ovf_ctx];
+      ovf_flight_valid_q[1] <= ovf_flight_valid_q[0] && !ctx_restart[ovf_flight_ctx_q[0]];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (sched_refill_ovf_grant) ovf_ctx_q <= ovf_ctx;
+    ovf_flight_ctx_q[0] <= ovf_ctx;
+    ovf_flight_ctx_q[1] <= ovf_flight_ctx_q[0];
+  end
+
+  // Wait of the refill's overflow request, which gains the port ahead of the
+  // move engine and held writes once it reaches the patience limit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_age_q <= '0;
+    end else if (!ovf_found || sched_refill_ovf_grant) begin
+      ovf_age_q <= '0;
+    end else if (ovf_age_q != OvfAgeW'(OvfPatience)) begin
+      ovf_age_q <= ovf_age_q + 1'b1;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -565,7 +611,10 @@ module sdw_sched_refill
                             (sched_refill_kill_valid && (ctx_side[i] == sched_refill_kill_side));
       ctx_append[i] = refill_sched_op_valid && (append_ctx_q == CtxW'(i));
       ctx_ovf_grant[i] = sched_refill_ovf_grant && (ovf_ctx == CtxW'(i));
-      ctx_ovf_return[i] = sched_refill_ovf_valid && ovf_busy_q && (ovf_ctx_q == CtxW'(i));
+      ctx_ovf_return[i] = ovf_return_valid && (ovf_return_ctx == CtxW'(i));
+      ctx_restart[i] = ctx_issue[i] || ctx_kill[i];
+      ctx_narrow[i] = issue && issue_pred_valid && (issue_pred == CtxW'(i)) &&
+                      chain_capped[issue_side];
     end
   end
 
@@ -600,6 +649,7 @@ module sdw_sched_refill
         .refill_ctx_issue_partner_valid(!partner_of_issue && pair_wanted),
         .refill_ctx_issue_partner(pair_ctx),
         .refill_ctx_issue_ovf(issue_ovf),
+        .refill_ctx_narrow(ctx_narrow[i]),
         .refill_ctx_found_first(ctx_found_first[i]),
         .refill_ctx_found_second(ctx_found_second[i]),
         .refill_ctx_found_num(found_num_q),
@@ -638,6 +688,7 @@ module sdw_sched_refill
         .ctx_refill_partner(ctx_partner[i]),
         .ctx_refill_exhausted(ctx_exhausted[i]),
         .ctx_refill_end_key(ctx_end_key[i]),
+        .ctx_refill_last_key(ctx_last_key[i]),
         .ctx_refill_cap_valid(ctx_cap_valid[i]),
         .ctx_refill_entries(ctx_entries[i]),
         .ctx_refill_ready(ctx_ready[i]),

@@ -33,6 +33,7 @@ module sdw_sched_refill_ctx
     input logic                  refill_ctx_issue_partner_valid,
     input logic       [CtxW-1:0] refill_ctx_issue_partner,
     input logic                  refill_ctx_issue_ovf,
+    input logic                  refill_ctx_narrow,
 
     // Bitmap result
     input logic       refill_ctx_found_first,
@@ -81,6 +82,7 @@ module sdw_sched_refill_ctx
     output logic       [      CtxW-1:0] ctx_refill_partner,
     output logic                        ctx_refill_exhausted,
     output key_t                        ctx_refill_end_key,
+    output key_t                        ctx_refill_last_key,
     output logic                        ctx_refill_cap_valid,
     output logic       [           2:0] ctx_refill_entries,
     output logic       [           1:0] ctx_refill_ready,
@@ -444,6 +446,15 @@ module sdw_sched_refill_ctx
     issue_entry = bank_entry[refill_ctx_read_bank];
   end
 
+  key_t last_key;
+
+  always_comb begin
+    last_key = ctx_q.search;
+    for (int e = 0; e < Entries; e++) begin
+      if (ctx_q.entries[e].valid) last_key = ctx_q.entries[e].key;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Next state
   // ---------------------------------------------------------------------------
@@ -533,6 +544,13 @@ module sdw_sched_refill_ctx
       ctx_next =
           advance_context(ctx_next, int'(refill_ctx_append_taken), refill_ctx_append_accepted);
     end
+
+    // A capped context hands every key after its last level to a new search
+    if (refill_ctx_narrow) begin
+      ctx_next.exhausted = 1'b0;
+      ctx_next.cap_valid = 1'b0;
+      ctx_next.end_key   = last_key;
+    end
     if (!ctx_q.pred_valid || !ctx_q.active || !refill_ctx_pred_alive) begin
       ctx_next.pred_valid = 1'b0;
     end
@@ -574,6 +592,7 @@ module sdw_sched_refill_ctx
     ctx_refill_partner       = ctx_q.partner;
     ctx_refill_exhausted     = ctx_q.exhausted;
     ctx_refill_end_key       = ctx_q.end_key;
+    ctx_refill_last_key      = last_key;
     ctx_refill_cap_valid     = ctx_q.cap_valid;
     ctx_refill_entries       = '0;
     for (int e = 0; e < Entries; e++) begin

@@ -1069,6 +1069,7 @@ module tb_levelpipe;
 
   `include "dv/unit/levelpipe/levelpipe_find_cases.svh"
   `include "dv/unit/levelpipe/levelpipe_ovf_cases.svh"
+  `include "dv/unit/levelpipe/levelpipe_refill_cases.svh"
 
   initial begin
     int seed;
@@ -1093,6 +1094,7 @@ module tb_levelpipe;
     test_slide_walk(10, 1, 1500);
     test_slide_walk(11, 0, 5000);
     ovf_cases();
+    refill_cases();
     test_deep_churn(4000);
     test_horizon_churn(8, 0, 20000);
     test_horizon_churn(9, 1, 20000);

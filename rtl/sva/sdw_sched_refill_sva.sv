@@ -1,0 +1,139 @@
+// =============================================================================
+// sdw_sched_refill_sva.sv : refill chains and overflow search handshake
+// =============================================================================
+
+module sdw_sched_refill_sva
+  import sdw_pkg::*;
+  import sdw_sched_pkg::*;
+#(
+    parameter int unsigned NumContexts = 8,
+    parameter int unsigned CtxW        = $clog2(NumContexts)
+) (
+    input logic                                   clk,
+    input logic                                   rst_n,
+    // Chains
+    input logic                                   issue,
+    input logic                                   issue_pred_valid,
+    input logic                 [       CtxW-1:0] issue_pred,
+    input key_t                                   issue_search,
+    input logic                                   issue_ovf,
+    input logic                 [NumContexts-1:0] ctx_narrow,
+    input logic                 [NumContexts-1:0] ctx_active,
+    input logic                 [NumContexts-1:0] ctx_formed,
+    input logic                 [NumContexts-1:0] ctx_pred_valid,
+    input logic [NumContexts-1:0][      CtxW-1:0] ctx_pred,
+    input key_t                 [NumContexts-1:0] ctx_search,
+    input key_t                 [NumContexts-1:0] ctx_last_key,
+    input logic [NumContexts-1:0][           2:0] ctx_entries,
+    // Overflow searches
+    input logic                                   refill_ovf_find_valid,
+    input logic                                   refill_ovf_find_urgent,
+    input logic                 [       CtxW-1:0] ovf_ctx,
+    input logic                                   sched_refill_ovf_grant,
+    input logic                                   sched_refill_ovf_valid,
+    input logic                 [            1:0] ovf_flight_valid_q,
+    input logic [            1:0][      CtxW-1:0] ovf_flight_ctx_q,
+    input ovf_owner_e                             owner_s0
+);
+
+  logic [NumContexts-1:0] ctx_entries_valid;
+
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) ctx_entries_valid[i] = ctx_entries[i] != '0;
+  end
+
+  function automatic logic key_gt(input key_t a, input key_t b);
+    return $signed(a) > $signed(b);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Chains
+  // ---------------------------------------------------------------------------
+  // A search that follows a context starts strictly after that context's
+  // search key, so a side searches no key twice.
+  chain_moves_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issue && issue_pred_valid) |-> key_gt(issue_search, ctx_search[issue_pred]));
+
+  capped_chain_from_last_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (issue && (ctx_narrow != '0)) |->
+      (ctx_narrow[issue_pred] && issue_pred_valid && !issue_ovf &&
+       (issue_search == ctx_last_key[issue_pred]) && ctx_entries_valid[issue_pred]));
+
+  narrow_only_on_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctx_narrow != '0) |-> issue);
+
+  // The levels of a formed context never reach past its successor's search key
+  logic [NumContexts-1:0] region_ok;
+
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) begin
+      region_ok[i] = 1'b1;
+      if (ctx_active[i] && ctx_pred_valid[i] && ctx_active[ctx_pred[i]] &&
+          ctx_formed[ctx_pred[i]] && ctx_entries_valid[ctx_pred[i]] &&
+          key_gt(ctx_last_key[ctx_pred[i]], ctx_search[i])) begin
+        region_ok[i] = 1'b0;
+      end
+    end
+  end
+
+  chain_regions_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) &region_ok);
+
+  // ---------------------------------------------------------------------------
+  // Overflow searches
+  // ---------------------------------------------------------------------------
+  ovf_grant_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_refill_ovf_grant |-> refill_ovf_find_valid);
+
+  ovf_result_two_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_refill_ovf_valid |-> $past(sched_refill_ovf_grant, 2));
+
+  ovf_grant_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $past(sched_refill_ovf_grant, 2) |-> sched_refill_ovf_valid);
+
+  ovf_one_search_per_context :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_refill_ovf_grant |->
+      !(ovf_flight_valid_q[0] && (ovf_flight_ctx_q[0] == ovf_ctx)) &&
+      !(ovf_flight_valid_q[1] && (ovf_flight_ctx_q[1] == ovf_ctx)));
+
+  // Past its patience an overflow search gives way only to events and clears
+  ovf_urgent_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refill_ovf_find_urgent |->
+      (owner_s0 inside {OwnRefill, OwnEvent0, OwnEvent1, OwnClear}));
+
+endmodule
+
+bind sdw_sched sdw_sched_refill_sva #(
+    .NumContexts(NumContexts)
+) u_sdw_sched_refill_sva (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .issue                 (u_refill.issue),
+    .issue_pred_valid      (u_refill.issue_pred_valid),
+    .issue_pred            (u_refill.issue_pred),
+    .issue_search          (u_refill.issue_search),
+    .issue_ovf             (u_refill.issue_ovf),
+    .ctx_narrow            (u_refill.ctx_narrow),
+    .ctx_active            (u_refill.ctx_active),
+    .ctx_formed            (u_refill.ctx_formed),
+    .ctx_pred_valid        (u_refill.ctx_pred_valid),
+    .ctx_pred              (u_refill.ctx_pred),
+    .ctx_search            (u_refill.ctx_search),
+    .ctx_last_key          (u_refill.ctx_last_key),
+    .ctx_entries           (u_refill.ctx_entries),
+    .refill_ovf_find_valid (u_refill.refill_ovf_find_valid),
+    .refill_ovf_find_urgent(u_refill.refill_ovf_find_urgent),
+    .ovf_ctx               (u_refill.ovf_ctx),
+    .sched_refill_ovf_grant(u_refill.sched_refill_ovf_grant),
+    .sched_refill_ovf_valid(u_refill.sched_refill_ovf_valid),
+    .ovf_flight_valid_q    (u_refill.ovf_flight_valid_q),
+    .ovf_flight_ctx_q      (u_refill.ovf_flight_ctx_q),
+    .owner_s0              (owner_s0)
+);
