@@ -94,46 +94,70 @@ is read in *S* + 4 (the second change of a modify in *S* + 5) and written back
 with forwarding of the writes in flight. Every write goes to the bank of its
 key, and at most one write is made per cycle.
 
-An event reads at most one bank per cycle. The bank it leaves serves one
-read of a refill, a slide or a snapshot step in the same cycle, so a stream
-of events that each read a level below the ladder cannot hold off refill
-reads. Each refill context offers its first unread level of each bank. The
-refill read goes to the first unread level of the head context unless an
-event reads that level's bank in the same cycle, and then to the best unread
-level of the other bank. A slide or snapshot read whose bank is
-taken waits. A second read port only for refills would have doubled the
-store, which is the largest array of the block, while the two banks take the
-same 1,024 macro tiles as one.
+An event reads at most one bank per cycle. The bank it leaves serves one read
+of a refill, a slide or a snapshot step in the same cycle. Each refill context
+offers its first unread level of each bank. The refill read goes to the first
+unread level of the head context unless an event reads that level's bank in
+the same cycle, and then to the best unread level of the other bank. A slide
+or snapshot read whose bank is taken waits. A second read port only for
+refills would have doubled the store, which is the largest array of the block,
+while the two banks take the same 1,024 macro tiles as one.
 
-Find-next returns up to four occupied keys after a start key, which fill two
-refills at once. Up to eight refill contexts are in flight, at most four per
-book side. Each event pass is applied to every context of its book side in the
-same cycle: a new level that falls before the found ones is inserted, a found
-level that empties is dropped, and a quantity change is added. A context is
-reissued only when its search key no longer equals the ladder's horizon, when
-its book is cleared, when it is evicted because all eight are busy, or when
-all its levels emptied while more may exist.
+An event that takes a ladder level reads the store at most once, because the
+ladder supplies the old value of its ladder level. A modify that moves its
+level below the ladder reads only in *S* + 5, so its *S* + 4 cycle leaves both
+banks to the refill, and every level taken comes with one free read cycle.
+When all keys fall in one bank, that cycle is the only one the refill gets, so
+refill reads keep pace with such a stream but cannot catch up a backlog until
+it pauses. Only events that read in both cycles, such as modifies whose old
+and new levels both lie below the ladder, can keep one bank busy in every
+cycle. They take no ladder level, but they hold off a refill whose unread
+levels all lie in that bank for as long as they last.
 
-A context whose window search comes back exhausted while its side has
-overflow levels continues with an overflow search (OvfFind) after its own
-search key, which returns the next two overflow levels of the side with their
-quantities and counts. Overflow levels lie beyond every key of the window, so
-they follow the window levels of the context. The search is granted in a
-cycle that events and the move engine leave on the overflow port, one at a
-time, and its result returns two cycles later. Its result holds every change
-that reached the overflow store before the grant, so the context drops the
-overflow changes it applied before the grant and ignores them until the
-result. A change that an event sends to the overflow store after the grant is
-applied to the found levels, either from the pass in the cycle after an
+Find-next returns up to four occupied keys after a start key. They fill two
+contexts at once, the second starting after the first one's second key, or one
+context when no second context is free. Up to eight refill contexts are in
+flight, at most four per book side. Each event pass is applied to every
+context of its book side in the same cycle: a new level that falls before the
+found ones is inserted, a found level that empties is dropped, and a quantity
+change is added. A context holds up to four levels. When a fifth would enter,
+it keeps the best four and is capped at the first level it cannot hold. A
+search then follows from its last held level while the context drains, so a
+cap never stops the refill of a side that keeps creating levels past its
+contexts. A context is reissued only when its search key no longer equals the
+ladder's horizon, when its book is cleared, when it is evicted because all
+eight are busy, or when all its levels emptied while more may exist.
+
+A context whose window search comes back exhausted while its side has overflow
+levels continues with an overflow search (OvfFind) after its own search key,
+which returns the next two overflow levels of the side with their quantities
+and counts. Overflow levels lie beyond every key of the window, so they follow
+the window levels of the context. The search is granted in a cycle that
+events, the move engine and held writes leave on the overflow port, and its
+result returns two cycles later. Searches of different contexts overlap, at
+most one per context. Each result is matched to the context granted two cycles
+before, and it is dropped when that context was killed or reissued in between.
+A request that has waited 4 cycles goes ahead of the move engine and held
+writes, so from then on it waits only for events and clears. The result holds
+every change that reached the overflow store before the grant, so the context
+drops the overflow changes it applied before the grant and ignores them until
+the result. A change that an event sends to the overflow store after the grant
+is applied to the found levels, either from the pass in the cycle after an
 even-cycle grant or by the pass in the cycle of the result. A context that
 continues from an overflow level searches the overflow store at once, without
-a window search. A context waiting for an overflow search, or ending on an
-overflow level, is cancelled when its side's anchor switches. A side starts
-no search in the cycle after the move engine ends, because the anchor register
-takes the engine's switch only then and a search against the old anchor would
-miss the levels that the slide has just restored. The append of an
-exhausted overflow search makes the horizon infinite, so the ladder always
-holds the best 34 levels of both stores once its refills have settled.
+a window search. When an even-cycle result returns two levels and more may
+follow, and its context holds no other level, the next overflow search of the
+side is started in the same cycle from the second level, so one side can take
+two overflow levels every 4 cycles. A capped context of a side that holds
+overflow levels is not followed by a search. It drains first, and the next
+search then starts from the ladder's horizon. A context waiting for an
+overflow search, or ending on an overflow level, is cancelled when its side's
+anchor switches. A side starts no search in the cycle after the move engine
+ends, because the anchor register takes the engine's switch only then and a
+search against the old anchor would miss the levels that the slide has just
+restored. The append of an exhausted overflow search makes the horizon
+infinite, so the ladder always holds the best 34 levels of both stores once
+its refills have settled.
 
 Store Locations
 ===============

@@ -287,10 +287,12 @@ module sdw_sched_refill
     append_found = 1'b0;
     append_ctx   = '0;
     for (int i = NumContexts - 1; i >= 0; i--) begin
-      // A refill that is ready waits for room, so it can follow a delete at once
+      // A refill that is ready waits for room, so it can follow a delete at once.
+      // Its first level is enough, because a second level still being read
+      // would hold the append back by a whole frame.
       ready[i] = ctx_active[i] && ctx_formed[i] && !ctx_ovf_wait[i] && !pred_alive[i] &&
                  !head_dead[i] &&
-                 (&ctx_ready[i]) &&
+                 ctx_ready[i][0] &&
                  ((ladder_refill_status[ctx_side[i]].count < ladder_count_t'(LadderDepth)) ||
                   (ctx_entries[i] == '0));
       if (ready[i]) begin
@@ -432,8 +434,7 @@ module sdw_sched_refill
     // one cycle before the tail is formed, to keep one search every 4 cycles.
     found_pair = ctx_partner_valid[found_tag_q] && (found_num_q > 3'd2);
     found_last = found_pair ? ctx_partner[found_tag_q] : found_tag_q;
-    found_chain = found_pair ? found_keys_q[found_num_q-3'd1] :
-                               found_keys_q[(found_num_q > 3'd1) ? 1 : 0];
+    found_chain = found_keys_q[found_num_q-3'd1];
     for (int s = 0; s < NumBookSides; s++) begin
       side_short[s] = ladder_refill_status[s].count < ladder_count_t'(LadderDepth);
       chain_early[s] = found_valid_q && (found_last == tail_ctx[s]) &&

@@ -328,8 +328,20 @@ module sdw_sched_refill_ctx
     return result;
   endfunction
 
-  // A search returns up to four levels for a pair of contexts: the first
-  // takes levels 0 and 1, its partner levels 2 and 3 starting after level 1.
+  // Key among the found levels a context takes
+  function automatic logic found_in(input key_t key, input int unsigned first,
+                                    input int unsigned count);
+    logic hit;
+    hit = 1'b0;
+    for (int f = 0; f < 4; f++) begin
+      if ((count > f) && (key == refill_ctx_found_keys[2'(first+f)])) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  // A search returns up to four levels. A pair of contexts splits them, the
+  // first taking levels 0 and 1 and its partner levels 2 and 3 after level 1,
+  // while a context without a partner takes all four.
   // Levels created after the bitmap read are kept, while changes to the found
   // levels are dropped because the level read or the last-pass term holds them.
   function automatic context_t form_context(input context_t ctx, input logic second);
@@ -337,37 +349,37 @@ module sdw_sched_refill_ctx
     context_t    formed;
     entry_t      entry;
     int unsigned first;
+    int unsigned limit;
     int unsigned count;
     first = second ? 2 : 0;
+    limit = (second || ctx.partner_valid) ? 2 : 4;
     count = 0;
     if (int'(refill_ctx_found_num) > int'(first)) begin
       count = int'(refill_ctx_found_num) - first;
-      if (count > 2) count = 2;
+      if (count > limit) count = limit;
     end
     formed = ctx;
     formed.formed = 1'b1;
     formed.search = second ? refill_ctx_found_keys[1] : ctx.search;
-    formed.exhausted = refill_ctx_found_exhausted && (int'(refill_ctx_found_num) <= first + 2);
-    formed.end_key   = (count == 2) ? refill_ctx_found_keys[first+1] :
-                       (count == 1) ? refill_ctx_found_keys[first] : formed.search;
+    formed.exhausted = refill_ctx_found_exhausted &&
+                       (int'(refill_ctx_found_num) <= int'(first + limit));
+    formed.end_key = (count != 0) ? refill_ctx_found_keys[first+count-1] : formed.search;
     formed.ovf_wait = formed.exhausted && refill_ctx_ovf_levels;
     formed.entries = '0;
     result = formed;
     for (int i = 0; i < Entries; i++) begin
       entry = ctx.entries[i];
       if (entry.valid && entry.known && (entry.count != '0) && !(entry.ovf && formed.ovf_wait) &&
-          !((count != 0) && (entry.key == refill_ctx_found_keys[first])) &&
-          !((count == 2) && (entry.key == refill_ctx_found_keys[first+1])) &&
-          in_region(
+          !found_in(entry.key, first, count) && in_region(
               formed, entry.key
           )) begin
         result = insert_entry(result, entry);
       end
     end
-    for (int f = 0; f < 2; f++) begin
+    for (int f = 0; f < 4; f++) begin
       entry       = '0;
       entry.valid = 1'b1;
-      entry.key   = refill_ctx_found_keys[first+f];
+      entry.key   = refill_ctx_found_keys[2'(first+f)];
       entry       = pass_delta(entry, last_pass, ctx.side);
       if ((count > f) && in_region(result, entry.key)) begin
         result = insert_entry(result, entry);

@@ -29,8 +29,11 @@ endtask
 // ---------------------------------------------------------------------------
 // Every key is even, so every level and every event read falls in bank 0. One
 // modify every 2 cycles moves the best level's only order past the deepest
-// level, which takes a ladder level per event.
-task automatic test_modify_bank(int book, int side, int levels, int moves);
+// level, which takes a ladder level per event. With check_lag set, every
+// level taken must be repaid within 8 cycles. A side with more levels below
+// the ladder than its refills hold is only measured, because each level
+// then needs a read and the stream leaves one read cycle per level taken.
+task automatic test_modify_bank(int book, int side, int levels, int moves, bit check_lag);
   longint base;
   longint deepest;
   int     bs;
@@ -57,6 +60,15 @@ task automatic test_modify_bank(int book, int side, int levels, int moves);
   wait_settled(40);
   watch_report("modify_bank");
   refill_case_report("modify_bank");
+  if (check_lag) begin
+    if (lag_over8 == 0 && lag_samples != 0) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("ERROR cycle %0d modify_bank: %0d of %0d levels refilled later than 8 cycles",
+               cycle, lag_over8, lag_samples);
+    end
+  end
   check_ladder(bs, "modify_bank");
   check_not_stale(book, "modify_bank");
 endtask
@@ -151,8 +163,8 @@ endtask
 task automatic refill_cases();
   for (int b = 12; b < 16; b++) gen_clear(b);
   wait_idle(20);
-  test_modify_bank(12, 1, 40, 400);
-  test_modify_bank(13, 0, 48, 400);
+  test_modify_bank(12, 1, 40, 400, 1);
+  test_modify_bank(13, 0, 48, 400, 0);
   test_bank_hold(14, 1, 15, 200);
   for (int b = 12; b < 16; b++) gen_clear(b);
   wait_idle(20);
