@@ -122,11 +122,13 @@ context of its book side in the same cycle: a new level that falls before the
 found ones is inserted, a found level that empties is dropped, and a quantity
 change is added. A context holds up to four levels. When a fifth would enter,
 it keeps the best four and is capped at the first level it cannot hold. A
-search then follows from its last held level while the context drains, so a
-cap never stops the refill of a side that keeps creating levels past its
-contexts. A context is reissued only when its search key no longer equals the
-ladder's horizon, when its book is cleared, when it is evicted because all
-eight are busy, or when all its levels emptied while more may exist.
+search then follows from its last held level while the context drains, once
+the side's ladder holds fewer than 34 levels, so a cap never stops the refill
+of a side that keeps creating levels past its contexts. A full side leaves the
+spare contexts to other sides. A context is reissued only when its search key
+no longer equals the ladder's horizon, when its book is cleared, when it is
+evicted because all eight are busy, or when all its levels emptied while more
+may exist.
 
 A context whose window search comes back exhausted while its side has overflow
 levels continues with an overflow search (OvfFind) after its own search key,

@@ -441,11 +441,13 @@ module sdw_sched_refill
                        ctx_active[found_tag_q] && (ctx_side[found_tag_q] == book_side_t'(s)) &&
                        (found_num_q != '0) && !found_exhausted_q && !ctx_cap_valid[tail_ctx[s]];
       // A capped tail holds every level up to its last one, so a search can
-      // follow from there while the tail drains. Overflow tails are left out
-      // because their successor would skip the window.
+      // follow from there while the tail drains. Only a short side does this,
+      // so that full sides keep the spare contexts. Overflow tails are left
+      // out because their successor would skip the window.
       chain_capped[s] = ctx_formed[tail_ctx[s]] && !ctx_ovf_wait[tail_ctx[s]] &&
                         !ctx_ovf_tail[tail_ctx[s]] && ctx_cap_valid[tail_ctx[s]] &&
-                        (ctx_entries[tail_ctx[s]] != '0) && !sched_refill_ovf_levels[s];
+                        (ctx_entries[tail_ctx[s]] != '0) && !sched_refill_ovf_levels[s] &&
+                        side_short[s];
       // An overflow result that leaves more levels starts the next overflow
       // search of its side in the cycle it returns. Only an even-cycle result
       // of an empty tail qualifies, so the merge cannot overrun the tail.
