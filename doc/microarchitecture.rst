@@ -162,9 +162,15 @@ Any free cycle  Slide engine, then a held write beyond the window, then a
 ==============  ===========================================================
 
 A held change is always in the ladder, so its store part is an absolute
-level. It waits in a buffer of 8 entries, one per key with the last write
+level. It waits in a buffer of 16 entries, one per key with the last write
 kept, and is written through slot B in an even cycle that no event uses once
-its side's anchor covers the key. A second slide can leave the key deeper than
+its side's anchor covers the key and its side has no slide pending, running
+or waiting. Entries of other sides keep draining while a side slides, and the
+move engine keeps priority on slot B and on the overflow port. Every book is
+blocked at ingress while fewer than 6 entries would be free after this
+cycle's writes. Between that cycle and the block taking effect at most three
+started events reach S+4, each with at most two held changes, so a held write
+always finds an entry, which the held-write checker asserts. A second slide can leave the key deeper than
 the window before the entry is written, and the entry is then inserted into
 the overflow store (OvfInsert) in a free cycle of its port. A level lost to a
 full store there is reported like a level lost by a spill. A later store write
@@ -173,7 +179,9 @@ store while an entry of its key waits is found in S+3 and treated as a held
 change instead, so the entry takes its new absolute level. An entry whose level
 has emptied is dropped when its key lies outside the window. No entry waits
 more than 64 cycles in which held writes are enabled once its key has a store,
-which the held-write checker asserts.
+which the held-write checker asserts. From the cycle an entry is chosen for
+the overflow store until its insert has landed there, ``held_slide_ovf_pending``
+is set for its side, and a worse fast slide of that side waits for it.
 
 Each side counts its live levels from the ladder results and from the store
 results of changes below the ladder. A side's anchor is released in the S+5 of
@@ -233,14 +241,12 @@ its anchor, and the engine then leaves the side alone.
 The move engine takes every other slide. It has four slide contexts, so up to
 four sides move levels at once, one context per side. Each cycle the lowest
 side that waits, including the side of a slow decision in that cycle, goes to
-the lowest idle context, so a slide can start in the cycle of its decision. A
-book with a slide pending or running is blocked through
-``sched_ingress_block``, so ingress starts none of its events while other
-books flow. A context waits until no event of the book has a store or overflow
-write left (events started in S to S+6) and no held write of the side was
-drained in the last two cycles. It then kills the side's refill contexts,
-stops that side's searches and every held write, and plans the move from the
-anchor register to the side's plan. The contexts use the store, find-next and the overflow
+the lowest idle context, so a slide can start in the cycle of its decision.
+Events of the book keep starting (section 6.1). A context waits until no
+change of its side placed without the side's current target is between S+3
+and S+6, and no held write of the side was drained in the last two cycles. It
+then kills the side's refill contexts, stops that side's searches, and plans
+the move from the anchor register to the side's plan. The contexts use the store, find-next and the overflow
 store only in cycles that events leave. Each shared port goes to the lowest
 context that asks, and engine searches go ahead of refill searches.
 
@@ -287,3 +293,74 @@ holds that level, the event that removes the last window level leaves it as
 the new top, which triggers the slide. Otherwise the refill appends it from
 the overflow store, and the top that the append pass reports triggers the
 slide through the move engine.
+
+Events During a Slide
+---------------------
+
+From the cycle after a slide is handed to the move engine until its side is
+free again, the side is sliding for S+3, and its plan *P* (the target the
+engine will move to) is visible there. Each change of a sliding side is placed
+against both the anchor *A* and *P*. A change whose key belongs to the same
+store under *A* and *P* is placed as usual, because the engine moves only
+words that change hands, and the level store address never depends on the
+anchor. A change whose store differs under *A* and *P* is a moving change, and
+its store part is held or deferred as the table below shows.
+
+=============================================  ===============================
+Moving change                                  Store part
+=============================================  ===============================
+Applied by the ladder, level store or better   Held write (absolute level)
+than the window under *P*
+Applied by the ladder, overflow under *P*      Deferred (delta)
+Below the ladder                               Deferred (delta), record parked
+Any change of a key already deferred           Deferred (delta)
+=============================================  ===============================
+
+A change applied by the ladder whose key moves to the overflow store is
+deferred rather than held, because the spill has already copied the old level
+there and an insert would duplicate it. Held writes land once the side is
+free and its anchor covers the key, which re-checks them against *A'*.
+
+Deferred changes wait in order in a queue of 16 entries holding the side, key,
+dqty and dcount, and, for a change below the ladder, the park entry and
+change index of its record. The event's record is parked with that change
+marked unfinished, and later records of its book join the park buffer behind
+it. A book with a deferred change is blocked at ingress until its queue
+entries are applied. The queue applies its head once the side is free and
+holds no held write, so every held write of the key has landed first. A key
+in the window is read, changed and written through slot B in an even cycle
+that events and restores leave, and a deeper key is changed by an overflow
+update in a cycle that events and the engine leave on that port. The level
+after the change is written into the parked record, and a wrap or a full
+overflow store marks that record and makes the book stale. A deferred change
+with no record that loses its level is reported like a level lost by a spill.
+Refills and snapshot steps of a side wait while it has deferred changes.
+
+Records wait only in the park buffer, which has 16 entries. A book with a
+parked record is blocked at ingress, so only its events already started can
+follow that record. Every book is blocked while the park buffer or the
+deferred queue would have fewer than 6 free entries after this cycle, for the
+same reason as the held-write buffer.
+
+A context plans only once no change of its side placed without knowing the
+side's current target is between S+3 and S+6. An event in S+3 to S+6 of the
+side, or a clear of its book, in the cycle the engine is given a target or a
+replacement target counts as such, and so does an event placed while the
+side was not sliding. This takes at most four cycles after the decision, and
+later changes keep out of the words the engine moves.
+
+A clear of a book with a sliding side cancels the rest of that slide. From
+S+4 of the clear until the side is free, the engine's level store writes and
+summary clears for the side are dropped, its overflow operations are turned
+into takes of an empty range, and its switch and lost levels are ignored, so
+the engine leaves the cleared book alone. The book is blocked at ingress
+meanwhile. Deferred changes of the book are dropped at the clear and their
+parked records are released as they stand.
+
+Nothing is lost. Every store part goes to exactly one of the store under *A*,
+the held-write buffer or the deferred queue. A store part placed under *A* is
+in a word that no engine of its side moves, or was placed before the engine
+planned, and the context waits for it. Held and deferred parts land only
+after the engine has let the side go, in the order of their events, and the
+three buffers never overflow because of their ingress credits.
+
