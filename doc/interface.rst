@@ -115,11 +115,17 @@ An event is started only when the output queue can take its whole record, so
 output backpressure reaches the input as ``s_axis_tready`` low. No event is
 lost or duplicated because of backpressure.
 
-While a book moves levels for an anchor slide (section 5.7), none of its
-events is started. Its beats wait in a hold buffer of 8 beats shared by all
-books, and events of other books keep starting. Once a beat of a book waits
-there, every later beat of that book waits behind it, so the events of each
-book start in the order of their beats. The oldest held beat of a book that
+Events of a book keep starting while it slides its anchor (section 5.7). A
+book is held back only while an earlier event of it changes a level below
+the ladder in a leaf word that its slide moves, while it has a record waiting
+for such a change or for a slide that may lose a level, while a clear has
+cancelled its slide, or while a side that emptied during a slide waits for
+the slide to end. Every book is held back while the buffers that the
+scheduler keeps for such changes and records could be filled by the events
+already started. A held-back book's beats wait in a hold buffer of 8 beats
+shared by all books, and events of other books keep starting. Once a beat of
+a book waits there, every later beat of that book waits behind it, so the
+events of each book start in the order of their beats. The oldest held beat of a book that
 may start again is started ahead of the input. The sequence check, stale
 flag, epoch and clear wait are applied to a held beat when it starts. A beat
 at the head of the input that can neither start nor enter the full hold
@@ -364,9 +370,15 @@ creates that level in the overflow store. ERR_WINDOW is then never raised.
 Slides change no record. Where a level is held is visible only through
 OVF_LEVEL, CNT_SLIDE, ERR_OVF_FULL and latency. An event that slides an anchor
 has no latency bound. Other events, including later events of a sliding book,
-keep the bound of section 11.1 unless the sliding side's ladder has run empty
-while the side still has levels, in which case the record waits for the next
-refill.
+keep the bound of section 11.1 with two exceptions. A record waits for the
+next refill when the sliding side's ladder has run empty while the side still
+has levels. A record waits for the slide to end when its event changes a level
+below the ladder whose leaf word the slide moves, and so do the records of the
+events of its book started behind it.
+
+A clear of a book whose side is sliding cancels the rest of that slide. A side
+that empties while it slides keeps its anchor until the slide ends and loses
+it then, unless a level was created meanwhile.
 
 Overflow Store
 --------------

@@ -170,7 +170,8 @@ move engine keeps priority on slot B and on the overflow port. Every book is
 blocked at ingress while fewer than 6 entries would be free after this
 cycle's writes. Between that cycle and the block taking effect at most three
 started events reach S+4, each with at most two held changes, so a held write
-always finds an entry, which the held-write checker asserts. A second slide can leave the key deeper than
+always finds an entry, which the held-write checker asserts
+(``held_write_never_lost``). A second slide can leave the key deeper than
 the window before the entry is written, and the entry is then inserted into
 the overflow store (OvfInsert) in a free cycle of its port. A level lost to a
 full store there is reported like a level lost by a spill. A later store write
@@ -178,8 +179,8 @@ of the same key removes the entry. A change that would go to the overflow
 store while an entry of its key waits is found in S+3 and treated as a held
 change instead, so the entry takes its new absolute level. An entry whose level
 has emptied is dropped when its key lies outside the window. No entry waits
-more than 64 cycles in which held writes are enabled once its key has a store,
-which the held-write checker asserts. From the cycle an entry is chosen for
+more than 64 cycles in which its side may drain and no slide context moves
+levels once its key has a store, which the scheduler's checker asserts. From the cycle an entry is chosen for
 the overflow store until its insert has landed there, ``held_slide_ovf_pending``
 is set for its side, and a worse fast slide of that side waits for it.
 
@@ -353,9 +354,18 @@ A clear of a book with a sliding side cancels the rest of that slide. From
 S+4 of the clear until the side is free, the engine's level store writes and
 summary clears for the side are dropped, its overflow operations are turned
 into takes of an empty range, and its switch and lost levels are ignored, so
-the engine leaves the cleared book alone. The book is blocked at ingress
-meanwhile. Deferred changes of the book are dropped at the clear and their
-parked records are released as they stand.
+the engine leaves the cleared book alone. The side loses its anchor with the
+clear as usual, while the slide unit still sees the old anchor and gets no
+passes of the side, so its plan stays the target the engine runs to and no
+event placed after the clear starts a slide against it. The book is blocked
+at ingress from the clear's S+3 until the side is free. Deferred
+changes of the book are dropped at the clear and their parked records are
+released as they stand.
+
+A side that events empty while it slides keeps its anchor, because the
+engine and the side's held and deferred changes are placed against it. Its
+book is blocked at ingress, and the anchor is released once the side is free,
+has no held or deferred change, and is still empty.
 
 Nothing is lost. Every store part goes to exactly one of the store under *A*,
 the held-write buffer or the deferred queue. A store part placed under *A* is

@@ -20,6 +20,7 @@ rtl/sdw_sched_refill_ctx.sv
 rtl/sdw_sched_refill.sv
 rtl/sdw_sched_held.sv
 rtl/sdw_sched_park.sv
+rtl/sdw_sched_defer.sv
 rtl/sdw_sched_slide.sv
 rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv

@@ -163,6 +163,17 @@ module sdw_sched
 
   logic         [NumBookSides-1:0][OvfIdxW:0] ovf_levels_packed;
 
+  // Slide state read before the slide unit and the move engine
+  logic         [NumBookSides-1:0]            slide_busy;
+  logic         [NumBookSides-1:0]            move_busy;
+  key_t         [NumBookSides-1:0]            slide_plan_key;
+  logic         [NumBookSides-1:0]            slide_plan_void;
+  logic         [NumBookSides-1:0]            orphan_q;
+  logic         [NumBookSides-1:0]            defer_side_busy;
+  logic         [NumBookSides-1:0]            side_sliding;
+  logic         [NumBookSides-1:0]            release_wait_q;
+  logic         [NumBookSides-1:0]            release_late;
+
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
       ovf_nonempty[s]      = ovf_levels_q[s] != '0;
@@ -239,7 +250,7 @@ module sdw_sched
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
-      .sched_refill_side_block      (side_moving | side_moving_q),
+      .sched_refill_side_block      (side_moving | side_moving_q | defer_side_busy),
       .sched_refill_kill_valid      (refill_kill_valid),
       .sched_refill_kill_side       (refill_kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
@@ -318,11 +329,11 @@ module sdw_sched
   always_comb begin
     anchor_valid_s3 = sel_anchor_valid_q[ordtab_sched_event_s3.side];
     anchor_s3       = sel_anchor_key_q[ordtab_sched_event_s3.side];
-    if (switch_valid && (switch_side == event_side_s3)) begin
+    if (switch_valid && (switch_side == event_side_s3) && !orphan_q[switch_side]) begin
       anchor_valid_s3 = 1'b1;
       anchor_s3       = switch_key;
     end
-    if (release_s5 && (release_side_s5 == event_side_s3)) begin
+    if ((release_s5 && (release_side_s5 == event_side_s3)) || release_late[event_side_s3]) begin
       anchor_valid_s3 = 1'b0;
     end
   end
@@ -336,8 +347,31 @@ module sdw_sched
 
   assign place0_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change0.key, anchor_s3);
   assign place1_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change1.key, anchor_s3);
-  assign loc0_s3 = ((place0_s3 == LocOvf) && held_probe_hit_s3[0]) ? LocHeld : place0_s3;
-  assign loc1_s3 = ((place1_s3 == LocOvf) && held_probe_hit_s3[1]) ? LocHeld : place1_s3;
+
+  // A side handed to the move engine is placed against its plan as well. A
+  // change whose store differs under the two is moving, and so is a change of
+  // a key already deferred. Neither takes a store slot or the overflow port.
+  logic       sliding_s3;
+  key_t       plan_s3;
+  store_loc_e planned0_s3;
+  store_loc_e planned1_s3;
+  logic [1:0] moving_s3;
+  logic [1:0] defer_hit_s3;
+
+  assign sliding_s3 = move_busy[event_side_s3] && !slide_plan_void[event_side_s3] &&
+                      anchor_valid_s3 && !orphan_q[event_side_s3];
+  assign plan_s3 = slide_plan_key[event_side_s3];
+  assign planned0_s3 = locate(1'b1, ordtab_sched_event_s3.change0.key, plan_s3);
+  assign planned1_s3 = locate(1'b1, ordtab_sched_event_s3.change1.key, plan_s3);
+  assign moving_s3[0] = sliding_s3 && (planned0_s3 != place0_s3);
+  assign moving_s3[1] = sliding_s3 && (planned1_s3 != place1_s3);
+
+  always_comb begin
+    loc0_s3 = ((place0_s3 == LocOvf) && held_probe_hit_s3[0]) ? LocHeld : place0_s3;
+    loc1_s3 = ((place1_s3 == LocOvf) && held_probe_hit_s3[1]) ? LocHeld : place1_s3;
+    if (moving_s3[0] || defer_hit_s3[0]) loc0_s3 = LocHeld;
+    if (moving_s3[1] || defer_hit_s3[1]) loc1_s3 = LocHeld;
+  end
   assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3);
 
   // ---------------------------------------------------------------------------
@@ -400,6 +434,9 @@ module sdw_sched
   logic          ovf_a_s4;
   logic          ovf_b_s4;
   logic          ovf_first1_s4;
+  logic [1:0]    moving_s4;
+  logic [1:0]    defer_hit_s4;
+  logic [1:0]    ovf_side_s4;
 
   always_comb begin
     ev_next_s3 = ev_s3;
@@ -433,6 +470,10 @@ module sdw_sched
       ovf_a_s4 <= ovf_event_s3;
       ovf_b_s4 <= ovf0_s3 && ovf1_s3;
       ovf_first1_s4 <= ovf_first1_s3;
+      moving_s4 <= moving_s3;
+      defer_hit_s4 <= defer_hit_s3;
+      ovf_side_s4 <= {(planned1_s3 == LocOvf) || (place1_s3 == LocOvf),
+                      (planned0_s3 == LocOvf) || (place0_s3 == LocOvf)};
     end
   end
 
@@ -458,8 +499,25 @@ module sdw_sched
   assign side_bs_s4 = book_side(ev_s4.book, side_s4);
   assign deep0_s4 = change0_s4.valid && (loc0_s4 == LocDeep);
   assign deep1_s4 = change1_s4.valid && (loc1_s4 == LocDeep);
-  assign held0_s4 = change0_s4.valid && (loc0_s4 == LocHeld);
-  assign held1_s4 = change1_s4.valid && (loc1_s4 == LocHeld);
+  // A moving change is deferred as a delta when the ladder did not apply it,
+  // or when its key is in the overflow store under either anchor, where a
+  // copy of the level may sit that an absolute write would duplicate.
+  // Otherwise it is held as an absolute level. A deferred change below the
+  // ladder leaves its record unfinished.
+  logic [1:0] defer_s4;
+  logic [1:0] patch_s4;
+
+  assign defer_s4[0] = valid_s4 && change0_s4.valid &&
+                       (defer_hit_s4[0] ||
+                        (moving_s4[0] && (!result_s4.change0.in_ladder || ovf_side_s4[0])));
+  assign defer_s4[1] = valid_s4 && change1_s4.valid &&
+                       (defer_hit_s4[1] ||
+                        (moving_s4[1] && (!result_s4.change1.in_ladder || ovf_side_s4[1])));
+  assign patch_s4[0] = defer_s4[0] && !result_s4.change0.in_ladder;
+  assign patch_s4[1] = defer_s4[1] && !result_s4.change1.in_ladder;
+
+  assign held0_s4 = change0_s4.valid && (loc0_s4 == LocHeld) && !defer_s4[0];
+  assign held1_s4 = change1_s4.valid && (loc1_s4 == LocHeld) && !defer_s4[1];
   assign store0_s4 = deep0_s4 && !result_s4.change0.in_ladder;
   assign store1_s4 = deep1_s4 && !result_s4.change1.in_ladder;
 
@@ -488,7 +546,6 @@ module sdw_sched
   qty_t       drain_qty;
   count_t     drain_count;
   logic       drain_take;
-  logic       drain_enable;
   logic       spill_valid;
   book_side_t spill_side;
   key_t       spill_key;
@@ -496,8 +553,20 @@ module sdw_sched
   count_t     spill_count;
   logic       spill_take;
 
+  logic          defer_store_valid;
+  book_side_t    defer_store_side;
+  level_change_t defer_store_change;
+  logic          defer_store_take;
+  logic          restore_write;
+
+  // Restore writes of a side whose book was cleared are dropped, while the
+  // engine still sees them taken
   assign slide_write_take = slide_write_valid && !phase_odd_q && !event_b_s4;
-  assign drain_take = drain_valid && !phase_odd_q && !event_b_s4 && !slide_write_take;
+  assign restore_write = slide_write_take && !orphan_q[slide_write_side];
+  assign defer_store_take = defer_store_valid && !phase_odd_q && !event_b_s4 &&
+                            !slide_write_take;
+  assign drain_take = drain_valid && !phase_odd_q && !event_b_s4 && !slide_write_take &&
+                      !defer_store_take;
 
   always_comb begin
     sched_deep_a_valid_s4  = valid_s4 && (clear_s4 || (swap_s4 ? deep1_s4 : deep0_s4));
@@ -508,7 +577,7 @@ module sdw_sched
     sched_deep_a_qty_s4    = swap_s4 ? result_s4.change1.qty : result_s4.change0.qty;
     sched_deep_a_count_s4  = swap_s4 ? result_s4.change1.count : result_s4.change0.count;
 
-    sched_deep_b_valid_s4  = event_b_s4 || slide_write_take || drain_take;
+    sched_deep_b_valid_s4  = event_b_s4 || restore_write || defer_store_take || drain_take;
     sched_deep_b_side_s4   = side_bs_s4;
     sched_deep_b_change_s4 = swap_s4 ? change0_s4 : change1_s4;
     sched_deep_b_store_s4  = swap_s4 ? store0_s4 : store1_s4;
@@ -525,17 +594,35 @@ module sdw_sched
       sched_deep_b_store_s4 = 1'b0;
       sched_deep_b_qty_s4 = slide_write_take ? slide_write_qty : drain_qty;
       sched_deep_b_count_s4 = slide_write_take ? slide_write_count : drain_count;
+      // A deferred change reads, changes and writes its level like the
+      // second change of a modify
+      if (defer_store_take) begin
+        sched_deep_b_side_s4   = defer_store_side;
+        sched_deep_b_change_s4 = defer_store_change;
+        sched_deep_b_store_s4  = 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Held writes
   // ---------------------------------------------------------------------------
+  localparam int unsigned HeldEntries = 16;
+  localparam int unsigned HeldFreeW = $clog2(HeldEntries) + 1;
+
   logic [NumBookSides-1:0] held_busy;
   logic [NumBookSides-1:0] drain_recent_q;
   logic [NumBookSides-1:0] drain_recent;
+  logic [   HeldFreeW-1:0] held_free;
+  // Held inserts in flight to the overflow store, for the worse fast path
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumBookSides-1:0] held_slide_ovf_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumBookSides-1:0] held_side_enable;
 
-  sdw_sched_held u_held (
+  sdw_sched_held #(
+      .Entries(HeldEntries)
+  ) u_held (
       .clk(clk),
       .rst_n(rst_n),
       .sched_held_write_valid({valid_s4 && held1_s4, valid_s4 && held0_s4}),
@@ -545,6 +632,8 @@ module sdw_sched
       .sched_held_write_count({result_s4.change1.count, result_s4.change0.count}),
       .sched_held_direct_valid({valid_s4 && deep1_s4, valid_s4 && deep0_s4}),
       .sched_held_direct_key({change1_s4.key, change0_s4.key}),
+      .sched_held_probe_valid({event_pass_s3 && ordtab_sched_event_s3.change1.valid,
+                               event_pass_s3 && ordtab_sched_event_s3.change0.valid}),
       .sched_held_probe_side(event_side_s3),
       .sched_held_probe_key({ordtab_sched_event_s3.change1.key, ordtab_sched_event_s3.change0.key}),
       .held_sched_probe_hit(held_probe_hit_s3),
@@ -553,7 +642,7 @@ module sdw_sched
       .sched_held_anchor_valid(anchor_valid_q),
       .sched_held_anchor_key(anchor_key_q),
       .sched_held_anchor_moved(anchor_moved_q),
-      .sched_held_enable(drain_enable),
+      .sched_held_side_enable(held_side_enable),
       .held_sched_drain_valid(drain_valid),
       .held_sched_drain_side(drain_side),
       .held_sched_drain_key(drain_key),
@@ -566,7 +655,9 @@ module sdw_sched
       .held_sched_spill_qty(spill_qty),
       .held_sched_spill_count(spill_count),
       .sched_held_spill_take(spill_take),
-      .held_sched_side_busy(held_busy)
+      .held_sched_side_busy(held_busy),
+      .held_sched_free(held_free),
+      .held_slide_ovf_pending(held_slide_ovf_pending)
   );
 
   always_comb begin
@@ -608,6 +699,7 @@ module sdw_sched
   logic              ovf_a_s5;
   logic              ovf_b_s5;
   logic              ovf_first1_s5;
+  logic        [1:0] patch_s5;
 
   always_comb begin
     done_next_s4 = '0;
@@ -657,6 +749,7 @@ module sdw_sched
       ovf_a_s5      <= ovf_a_s4;
       ovf_b_s5      <= ovf_b_s4;
       ovf_first1_s5 <= ovf_first1_s4;
+      patch_s5      <= patch_s4;
     end
   end
 
@@ -667,6 +760,9 @@ module sdw_sched
   ovf_op_t     slide_ovf_op;
   logic        slide_ovf_ready;
   ovf_result_t ovf_result;
+  logic        defer_ovf_valid;
+  ovf_op_t     defer_ovf_op;
+  logic        defer_ovf_take;
 
   always_comb begin
     sched_ovf_op_valid = 1'b0;
@@ -695,6 +791,16 @@ module sdw_sched
       sched_ovf_op_valid = 1'b1;
       slide_ovf_ready    = 1'b1;
       owner_s0           = OwnSlide;
+      // A slide cancelled by a clear takes from an empty range instead, so
+      // the engine still gets its result and the store is left alone
+      if (orphan_q[slide_ovf_op.book_side]) begin
+        sched_ovf_op.kind  = OvfTake;
+        sched_ovf_op.limit = slide_ovf_op.key;
+      end
+    end else if (defer_ovf_valid) begin
+      sched_ovf_op_valid = 1'b1;
+      sched_ovf_op       = defer_ovf_op;
+      owner_s0           = OwnDefer;
     end else if (spill_valid) begin
       sched_ovf_op_valid     = 1'b1;
       sched_ovf_op           = '0;
@@ -726,6 +832,7 @@ module sdw_sched
   assign sched_snap_ovf_ready  = snap_sched_ovf_valid && (owner_s0 == OwnSnap);
   assign refill_ovf_grant      = owner_s0 == OwnRefill;
   assign spill_take            = owner_s0 == OwnHeld;
+  assign defer_ovf_take        = owner_s0 == OwnDefer;
   assign sched_snap_ovf_valid  = ovf_sched_result.valid && (owner_s2 == OwnSnap);
   assign sched_snap_ovf_result = ovf_sched_result;
 
@@ -787,6 +894,7 @@ module sdw_sched
   logic              ovf_err_s6;
   logic              late_s5;
   logic              park_s5;
+  logic        [1:0] patch_s6;
 
   assign wrap_a_s5 = store_a_s5 && deep_sched_a_wrap_s5;
   assign ovf_here_s5 = valid_s5 && ovf_a_s5 && (owner_s2 == OwnEvent0);
@@ -854,6 +962,7 @@ module sdw_sched
       dcount1_s6 <= dcount1_s5;
       side_bs_s6 <= side_bs_s5;
       park_s6    <= park_s5;
+      patch_s6   <= patch_s5;
     end
   end
 
@@ -895,10 +1004,7 @@ module sdw_sched
   // Record output and parking
   // ---------------------------------------------------------------------------
   logic  [NumBooks-1:0] book_hold;
-  // Parked books, unused
-  /* verilator lint_off UNUSEDSIGNAL */
   logic  [NumBooks-1:0] book_parked;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                 lost_valid;
   book_t                lost_book;
   logic                 slide_lost_valid;
@@ -906,10 +1012,18 @@ module sdw_sched
   logic                 held_lost_q;
   book_t                held_lost_book_q;
 
-  // A held write that finds the overflow store full is lost like a spilled
-  // level. It waits for a cycle without a slide loss.
-  assign lost_valid = slide_lost_valid || held_lost_q;
-  assign lost_book  = slide_lost_valid ? slide_lost_book : held_lost_book_q;
+  logic slide_lost_kept;
+  logic defer_lost_valid;
+  book_t defer_lost_book;
+
+  // A held write or a deferred change with no record that finds the overflow
+  // store full is lost like a spilled level. It waits for a cycle without a
+  // slide loss. A slide cancelled by a clear loses nothing.
+  assign slide_lost_kept = slide_lost_valid &&
+                           !orphan_q[book_side(slide_lost_book, SideBid)] &&
+                           !orphan_q[book_side(slide_lost_book, SideAsk)];
+  assign lost_valid = slide_lost_kept || held_lost_q;
+  assign lost_book  = slide_lost_kept ? slide_lost_book : held_lost_book_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -918,30 +1032,68 @@ module sdw_sched
     end else if (ovf_result.valid && (owner_s2 == OwnHeld) && ovf_result.full) begin
       held_lost_q      <= 1'b1;
       held_lost_book_q <= ovf_result.book_side[BookSideW-1:1];
-    end else if (!slide_lost_valid) begin
+    end else if (defer_lost_valid) begin
+      held_lost_q      <= 1'b1;
+      held_lost_book_q <= defer_lost_book;
+    end else if (!slide_lost_kept) begin
       held_lost_q <= 1'b0;
     end
   end
-  logic        park_valid;
-  event_done_t park_done;
-  logic        park_force;
+  localparam int unsigned ParkDepth = 16;
+  localparam int unsigned ParkIdxW = $clog2(ParkDepth);
+
+  logic                     park_valid;
+  event_done_t              park_done;
+  logic                     park_force;
+  logic        [       1:0] park_wait;
+  logic        [ParkIdxW-1:0] park_tail;
+  logic        [  ParkIdxW:0] park_free;
+  logic                     patch_valid;
+  logic        [ParkIdxW-1:0] patch_index;
+  logic                     patch_change;
+  qty_t                     patch_qty;
+  count_t                   patch_count;
+  logic                     patch_wrap;
+  logic                     patch_full;
+  logic                     clear_release;
+  book_t                    clear_release_book;
 
   assign park_valid = valid_s6 || (valid_s5 && !late_s5);
   assign park_done  = valid_s6 ? done_fill_s6 : done_fill_s5;
-  assign park_force = valid_s6 ? park_s6 : park_s5;
+  assign park_wait  = valid_s6 ? patch_s6 : patch_s5;
+  assign park_force = (valid_s6 ? park_s6 : park_s5) || (park_wait != '0);
 
-  sdw_sched_park u_park (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .sched_park_valid      (park_valid),
-      .sched_park_done       (park_done),
-      .sched_park_force      (park_force),
-      .sched_park_hold       (book_hold),
-      .sched_park_lost_valid (lost_valid),
-      .sched_park_lost_book  (lost_book),
-      .park_egress_valid     (sched_egress_valid_s6),
-      .park_egress_done      (sched_egress_done_s6),
-      .park_sched_book_parked(book_parked)
+  // A clear drops the deferred changes of its book, and records of earlier
+  // events of the book waiting for them leave as they stand
+  assign clear_release      = (event_pass_s3 && event_clear_s3) || (valid_s4 && clear_s4);
+  assign clear_release_book = (event_pass_s3 && event_clear_s3) ? ev_s3.book : ev_s4.book;
+
+  sdw_sched_park #(
+      .Depth(ParkDepth)
+  ) u_park (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sched_park_valid        (park_valid),
+      .sched_park_done         (park_done),
+      .sched_park_force        (park_force),
+      .sched_park_wait         (park_wait),
+      .sched_park_hold         (book_hold),
+      .sched_park_lost_valid   (lost_valid),
+      .sched_park_lost_book    (lost_book),
+      .sched_park_patch_valid  (patch_valid),
+      .sched_park_patch_index  (patch_index),
+      .sched_park_patch_change (patch_change),
+      .sched_park_patch_qty    (patch_qty),
+      .sched_park_patch_count  (patch_count),
+      .sched_park_patch_wrap   (patch_wrap),
+      .sched_park_patch_full   (patch_full),
+      .sched_park_release_valid(clear_release),
+      .sched_park_release_book (clear_release_book),
+      .park_egress_valid       (sched_egress_valid_s6),
+      .park_egress_done        (sched_egress_done_s6),
+      .park_sched_book_parked  (book_parked),
+      .park_sched_tail         (park_tail),
+      .park_sched_free         (park_free)
   );
 
   // ---------------------------------------------------------------------------
@@ -972,6 +1124,9 @@ module sdw_sched
   delta_t       delta_s5;
   delta_t       delta_s6;
   level_total_t total_after_s5;
+  logic         defer_total_valid;
+  book_side_t   defer_total_side;
+  delta_t       defer_total_delta;
 
   always_comb begin
     delta_s4 = '0;
@@ -1006,9 +1161,14 @@ module sdw_sched
   assign total_after_s5 = total_q[side_bs_s5] + widen(delta_s5);
 
   // The side becomes empty with this event, so its anchor goes now. A late
-  // event is a modify, which leaves a level behind.
-  assign release_s5      = valid_s5 && commit_s5 && !clear_s5 && !late_s5 &&
+  // event is a modify, which leaves a level behind. A side emptied while it
+  // slides keeps its anchor until the slide ends, because the engine and the
+  // held and deferred changes of the side are placed against it.
+  logic empty_s5;
+
+  assign empty_s5        = valid_s5 && commit_s5 && !clear_s5 && !late_s5 &&
                            anchor_valid_q[side_bs_s5] && (total_after_s5 == '0);
+  assign release_s5      = empty_s5 && !side_sliding[side_bs_s5];
   assign release_side_s5 = side_bs_s5;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1018,11 +1178,14 @@ module sdw_sched
       for (int s = 0; s < NumBookSides; s++) begin
         if ((valid_s4 && (side_bs_s4 == book_side_t'(s))) ||
             (valid_s5 && (side_bs_s5 == book_side_t'(s))) ||
-            (valid_s6 && (side_bs_s6 == book_side_t'(s)))) begin
+            (valid_s6 && (side_bs_s6 == book_side_t'(s))) ||
+            (defer_total_valid && (defer_total_side == book_side_t'(s)))) begin
           total_q[s] <= total_q[s] +
               widen((valid_s4 && (side_bs_s4 == book_side_t'(s))) ? delta_s4 : delta_t'(0)) +
               widen((valid_s5 && (side_bs_s5 == book_side_t'(s))) ? delta_s5 : delta_t'(0)) +
-              widen((valid_s6 && (side_bs_s6 == book_side_t'(s))) ? delta_s6 : delta_t'(0));
+              widen((valid_s6 && (side_bs_s6 == book_side_t'(s))) ? delta_s6 : delta_t'(0)) +
+              widen((defer_total_valid && (defer_total_side == book_side_t'(s))) ?
+                    defer_total_delta : delta_t'(0));
         end
         if (valid_s4 && clear_s4 && (side_bs_s4[BookSideW-1:1] == book_t'(s >> 1))) begin
           total_q[s] <= '0;
@@ -1043,9 +1206,16 @@ module sdw_sched
   logic   pending_q       [NumBooks];
   epoch_t pending_epoch_q [NumBooks];
 
+  logic   raise_defer;
+  book_t  raise_defer_book;
+
   assign raise_ladder_s4 = valid_s4 && wrap_ladder_s4;
   assign raise_a_s5      = valid_s5 && (wrap_a_s5 || ovf_err_s5);
   assign raise_b_s6      = wrap_b_s6 || ovf_err_s6;
+  // The book of a deferred change cannot be cleared until it is applied, so
+  // its error belongs to the current epoch
+  assign raise_defer      = patch_valid && (patch_wrap || patch_full);
+  assign raise_defer_book = defer_total_side[BookSideW-1:1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1067,6 +1237,9 @@ module sdw_sched
           stale_q[b] <= 1'b1;
         end
         if (lost_valid && (lost_book == book_t'(b))) begin
+          stale_q[b] <= 1'b1;
+        end
+        if (raise_defer && (raise_defer_book == book_t'(b))) begin
           stale_q[b] <= 1'b1;
         end
         if (event_pass_s3 && event_clear_s3 && (ev_s3.book == book_t'(b))) begin
@@ -1118,7 +1291,8 @@ module sdw_sched
         end else if (raise_b_s6 && (done_s6.ev.book == book_t'(b))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= done_s6.ev.epoch;
-        end else if (lost_valid && (lost_book == book_t'(b))) begin
+        end else if ((lost_valid && (lost_book == book_t'(b))) ||
+                     (raise_defer && (raise_defer_book == book_t'(b)))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= book_epoch_q[b];
         end
@@ -1131,7 +1305,7 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   logic       [             6:0] start_history_q;
   logic       [    NumBooks-1:0] book_storing;
-  logic       [    NumBooks-1:0] slide_block;
+  logic       [NumBookSides-1:0] side_unplaced;
   logic       [    NumBooks-1:0] ladder_low;
   logic                          slide_find_valid;
   logic       [      MoverW-1:0] slide_find_mover;
@@ -1141,15 +1315,12 @@ module sdw_sched
   logic                          slide_find_first;
   book_side_t                    slide_read_side;
   key_t                          slide_read_key;
-  logic       [NumBookSides-1:0] slide_busy;
   logic                          slide_slow_s6;
   book_side_t                    slide_side_s6;
   logic                          slide_fast_s6;
-  key_t       [NumBookSides-1:0] slide_plan_key;
-  logic       [NumBookSides-1:0] slide_plan_void;
   logic       [NumBookSides-1:0] move_pending;
-  logic       [NumBookSides-1:0] move_busy;
   logic                          move_switch_valid;
+  logic                          move_clear_valid;
   book_side_t                    move_switch_side;
   key_t                          move_switch_key;
 
@@ -1167,17 +1338,29 @@ module sdw_sched
   end
 
 
+  // A side whose slide a clear cancelled gives the slide unit no passes and
+  // keeps its anchor there, so the cancelled plan stays what the engine runs
+  // to and no event placed after the clear starts a slide against it
+  ladder_result_t slide_result_s4;
+
+  always_comb begin
+    slide_result_s4 = result_s4;
+    if ((result_s4.kind != LadClear) && orphan_q[book_side(result_s4.book, result_s4.side)]) begin
+      slide_result_s4.valid = 1'b0;
+    end
+  end
+
   sdw_sched_slide u_slide (
       .clk                       (clk),
       .rst_n                     (rst_n),
-      .ladder_slide_result_s4    (result_s4),
-      .sched_slide_event_valid_s4(valid_s4 && commit_s4 && !clear_s4),
+      .ladder_slide_result_s4    (slide_result_s4),
+      .sched_slide_event_valid_s4(valid_s4 && commit_s4 && !clear_s4 && !orphan_q[side_bs_s4]),
       .sched_slide_event_side_s4 (side_bs_s4),
       .sched_slide_change0_s4    (change0_s4),
       .sched_slide_change1_s4    (change1_s4),
       .sched_slide_loc0_s4       (loc0_s4),
       .sched_slide_loc1_s4       (loc1_s4),
-      .sched_slide_anchor_valid  (anchor_valid_q),
+      .sched_slide_anchor_valid  (anchor_valid_q | orphan_q),
       .sched_slide_anchor_key    (anchor_key_q),
       .deep_slide_summary        (deep_sched_summary),
       .sched_slide_ovf_empty     (~ovf_nonempty),
@@ -1221,7 +1404,7 @@ module sdw_sched
       .slide_move_plan_void       (slide_plan_void),
       .sched_move_anchor_valid    (anchor_valid_q),
       .sched_move_anchor_key      (anchor_key_q),
-      .sched_move_book_storing    (book_storing),
+      .sched_move_side_unplaced   (side_unplaced),
       .sched_move_drain_recent    (drain_recent),
       .sched_move_ovf_occupancy   (ovf_sched_occupancy),
       .move_slide_pending         (move_pending),
@@ -1229,7 +1412,6 @@ module sdw_sched
       .move_slide_switch_valid    (move_switch_valid),
       .move_slide_switch_side     (move_switch_side),
       .move_slide_switch_key      (move_switch_key),
-      .move_sched_block           (slide_block),
       .move_sched_refill_pause    (refill_pause),
       .move_sched_side_moving     (side_moving),
       .move_sched_kill_valid      (refill_kill_valid),
@@ -1263,15 +1445,16 @@ module sdw_sched
       .move_sched_write_qty       (slide_write_qty),
       .move_sched_write_count     (slide_write_count),
       .sched_move_write_ready     (slide_write_take),
-      .move_deep_clear_valid      (sched_deep_clear_valid),
+      .move_deep_clear_valid      (move_clear_valid),
       .move_deep_clear_side       (sched_deep_clear_side),
       .move_deep_clear_mask       (sched_deep_clear_mask),
       .move_sched_lost_valid      (slide_lost_valid),
       .move_sched_lost_book       (slide_lost_book)
   );
 
-  // Held writes wait while the engine moves levels
-  assign drain_enable = !(|side_moving);
+  // Held writes of a side wait from its slide decision until it is free, and
+  // other sides keep draining
+  assign held_side_enable = ~slide_busy;
 
   // The anchor register takes the engine's switch one cycle after the engine
   // ends, and a search against the old anchor would miss the levels that the
@@ -1283,14 +1466,206 @@ module sdw_sched
       side_moving_q <= side_moving;
     end
   end
-  assign sched_snap_side_busy = slide_busy | held_busy;
+  // The engine's summary clears of a side whose book was cleared are dropped
+  assign sched_deep_clear_valid = move_clear_valid && !orphan_q[sched_deep_clear_side];
+
+  assign sched_snap_side_busy = slide_busy | held_busy | defer_side_busy;
+
+  // ---------------------------------------------------------------------------
+  // Ingress blocks
+  // ---------------------------------------------------------------------------
+  // A book waits while it has a deferred change, a parked record or a slide
+  // cancelled by its clear. Every book waits while a buffer that the events
+  // already started could fill has fewer free entries than they can take:
+  // three events reach S+4 (S+5 or S+6 for a record) before the block takes
+  // effect, each with at most two changes.
+  localparam int unsigned StartedChanges = 6;
+
+  logic [NumBooks-1:0] book_orphan;
+  logic [NumBooks-1:0] defer_book_busy;
+  logic [ParkIdxW:0]   defer_free;
+  logic                credit_block;
+
+  logic [NumBooks-1:0] book_release_wait;
+  logic [NumBooks-1:0] book_orphan_now;
+
+  always_comb begin
+    book_orphan_now = '0;
+    if (event_pass_s3 && event_clear_s3 &&
+        (side_sliding[book_side(ev_s3.book, SideBid)] ||
+         side_sliding[book_side(ev_s3.book, SideAsk)])) begin
+      book_orphan_now[ev_s3.book] = 1'b1;
+    end
+    for (int b = 0; b < NumBooks; b++) begin
+      book_orphan[b] = orphan_q[book_side(book_t'(b), SideBid)] ||
+                       orphan_q[book_side(book_t'(b), SideAsk)];
+      book_release_wait[b] = release_wait_q[book_side(book_t'(b), SideBid)] ||
+                             release_wait_q[book_side(book_t'(b), SideAsk)];
+    end
+  end
+
+  assign credit_block = (held_free < HeldFreeW'(StartedChanges)) ||
+                        (defer_free < (ParkIdxW + 1)'(StartedChanges)) ||
+                        (park_free < (ParkIdxW + 1)'(StartedChanges));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sched_ingress_block <= '0;
     end else begin
-      sched_ingress_block <= slide_block | ladder_low;
+      sched_ingress_block <= ladder_low | defer_book_busy | book_parked | book_orphan |
+                             book_orphan_now | book_release_wait | {NumBooks{credit_block}};
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Changes placed without the side's target
+  // ---------------------------------------------------------------------------
+  // Each event from S+3 to S+6 remembers whether its side was sliding when it
+  // was placed. Handing the engine a target, or a new one, makes every event
+  // of the side in those stages count as placed without it. A clear counts
+  // for both sides of its book. A context plans only when its side has none.
+  localparam int unsigned PlacedStages = 4;
+
+  // Per stage, the sides of the book that the event touches without their
+  // target: its own side for an event, both sides for a clear
+  logic       [PlacedStages-1:0]      placed_valid;
+  book_t      [PlacedStages-1:0]      placed_book;
+  logic       [PlacedStages-1:0][1:0] placed_touch;
+  logic       [PlacedStages-1:0][1:0] placed_blind;
+  logic       [PlacedStages-1:1]      placed_valid_q;
+  book_t      [PlacedStages-1:1]      placed_book_q;
+  logic       [PlacedStages-1:1][1:0] placed_touch_q;
+  logic       [PlacedStages-1:1][1:0] placed_blind_q;
+  logic       [PlacedStages-1:0][1:0] placed_retarget;
+
+  always_comb begin
+    placed_valid[0] = event_pass_s3;
+    placed_book[0]  = ev_s3.book;
+    for (int x = 0; x < 2; x++) begin
+      placed_touch[0][x] = event_clear_s3 || (ordtab_sched_event_s3.side == x[0]);
+      placed_blind[0][x] = !move_busy[book_side(ev_s3.book, x[0])];
+    end
+    for (int k = 1; k < PlacedStages; k++) begin
+      placed_valid[k] = placed_valid_q[k];
+      placed_book[k]  = placed_book_q[k];
+      placed_touch[k] = placed_touch_q[k];
+      placed_blind[k] = placed_blind_q[k];
+    end
+    for (int k = 0; k < PlacedStages; k++) begin
+      for (int x = 0; x < 2; x++) begin
+        placed_retarget[k][x] = slide_slow_s6 &&
+                                (slide_side_s6 == book_side(placed_book[k], x[0]));
+      end
+    end
+
+    // A target replaced in this cycle is not planned until the next
+    side_unplaced = '0;
+    if (slide_slow_s6) side_unplaced[slide_side_s6] = 1'b1;
+    for (int k = 0; k < PlacedStages; k++) begin
+      for (int x = 0; x < 2; x++) begin
+        if (placed_valid[k] && placed_touch[k][x] &&
+            (placed_blind[k][x] || placed_retarget[k][x])) begin
+          side_unplaced[book_side(placed_book[k], x[0])] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      placed_valid_q <= '0;
+    end else begin
+      placed_valid_q <= placed_valid[PlacedStages-2:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 1; k < PlacedStages; k++) begin
+      placed_book_q[k]  <= placed_book[k-1];
+      placed_touch_q[k] <= placed_touch[k-1];
+      placed_blind_q[k] <= placed_blind[k-1] | placed_retarget[k-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slides cancelled by a clear
+  // ---------------------------------------------------------------------------
+  // From the S+4 of a clear until its side is free, the engine's writes,
+  // summary clears, overflow changes, switch and lost levels for a side of
+  // the book are dropped.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      orphan_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (event_pass_s3 && event_clear_s3 && (ev_s3.book == book_t'(s >> 1)) &&
+            (slide_busy[s] || move_busy[s])) begin
+          orphan_q[s] <= 1'b1;
+        end else if (!slide_busy[s] && !move_busy[s]) begin
+          orphan_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Deferred changes
+  // ---------------------------------------------------------------------------
+  logic [NumBookSides-1:0] defer_side_free;
+
+  // A side applies its deferred changes once no slide, held write or anchor
+  // change of it is pending
+  assign defer_side_free = ~slide_busy & ~move_busy & ~held_busy & ~anchor_moved_q & ~orphan_q;
+
+  sdw_sched_defer #(
+      .Entries (16),
+      .ParkIdxW(ParkIdxW)
+  ) u_defer (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_defer_push_valid      (defer_s4),
+      .sched_defer_push_patch      (patch_s4),
+      .sched_defer_push_side       (side_bs_s4),
+      .sched_defer_push_change     ({change1_s4, change0_s4}),
+      .sched_defer_probe_side      (event_side_s3),
+      .sched_defer_probe_key       ({ordtab_sched_event_s3.change1.key,
+                                      ordtab_sched_event_s3.change0.key}),
+      .defer_sched_probe_hit       (defer_hit_s3),
+      .sched_defer_park_valid      (park_valid && (park_wait != '0)),
+      .sched_defer_park_index      (park_tail),
+      .sched_defer_clear_valid     (event_pass_s3 && event_clear_s3),
+      .sched_defer_clear_book      (ev_s3.book),
+      .sched_defer_side_free       (defer_side_free),
+      .sched_defer_anchor_valid    (anchor_valid_q),
+      .sched_defer_anchor_key      (anchor_key_q),
+      .defer_sched_store_valid     (defer_store_valid),
+      .defer_sched_store_side      (defer_store_side),
+      .defer_sched_store_change    (defer_store_change),
+      .sched_defer_store_take      (defer_store_take),
+      .sched_defer_store_qty_s6    (deep_sched_b_qty_s6),
+      .sched_defer_store_count_s6  (deep_sched_b_count_s6),
+      .sched_defer_store_wrap_s6   (deep_sched_b_wrap_s6),
+      .defer_sched_ovf_valid       (defer_ovf_valid),
+      .defer_sched_ovf_op          (defer_ovf_op),
+      .sched_defer_ovf_take        (defer_ovf_take),
+      .sched_defer_ovf_result_valid(ovf_result.valid && (owner_s2 == OwnDefer)),
+      .sched_defer_ovf_result      (ovf_result),
+      .defer_park_patch_valid      (patch_valid),
+      .defer_park_patch_index      (patch_index),
+      .defer_park_patch_change     (patch_change),
+      .defer_park_patch_qty        (patch_qty),
+      .defer_park_patch_count      (patch_count),
+      .defer_park_patch_wrap       (patch_wrap),
+      .defer_park_patch_full       (patch_full),
+      .defer_sched_total_valid     (defer_total_valid),
+      .defer_sched_total_side      (defer_total_side),
+      .defer_sched_total_delta     (defer_total_delta),
+      .defer_sched_lost_valid      (defer_lost_valid),
+      .defer_sched_lost_book       (defer_lost_book),
+      .defer_sched_side_busy       (defer_side_busy),
+      .defer_sched_book_busy       (defer_book_busy),
+      .defer_sched_free            (defer_free)
+  );
 
   // A book whose ladder runs low while its side holds more levels starts no
   // event until the refill catches up, so that the events already in flight
@@ -1383,8 +1758,15 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Anchors
   // ---------------------------------------------------------------------------
-  logic anchor_set_s4;
-  key_t anchor_first_s4;
+  logic       anchor_set_s4;
+  key_t       anchor_first_s4;
+  logic       ladder_empty_s4;
+  book_side_t ladder_side_s4;
+
+  assign side_sliding    = slide_busy | move_busy;
+  assign ladder_empty_s4 = result_s4.valid && (result_s4.kind != LadClear) && result_s4.committed &&
+                           (result_s4.status.count == '0) && result_s4.status.horizon_inf;
+  assign ladder_side_s4  = book_side(result_s4.book, result_s4.side);
 
   assign anchor_set_s4   = valid_s4 && commit_s4 && !clear_s4 && !anchor_valid_q[side_bs_s4] &&
                            ((change0_s4.valid && result_s4.change0.created) ||
@@ -1399,19 +1781,47 @@ module sdw_sched
       anchor_valid_d[side_bs_s4] = 1'b1;
       anchor_key_d[side_bs_s4]   = anchor_for(anchor_first_s4);
     end
-    if (switch_valid) begin
+    if (switch_valid && !orphan_q[switch_side]) begin
       anchor_key_d[switch_side] = switch_key;
     end
     if (release_s5) begin
       anchor_valid_d[release_side_s5] = 1'b0;
     end
+    anchor_valid_d = anchor_valid_d & ~release_late;
     if (result_s4.valid) begin
       if (result_s4.kind == LadClear) begin
         anchor_valid_d[book_side(result_s4.book, SideBid)] = 1'b0;
         anchor_valid_d[book_side(result_s4.book, SideAsk)] = 1'b0;
-      end else if (result_s4.committed && (result_s4.status.count == '0) &&
-                   result_s4.status.horizon_inf) begin
-        anchor_valid_d[book_side(result_s4.book, result_s4.side)] = 1'b0;
+      end else if (ladder_empty_s4 && !side_sliding[ladder_side_s4]) begin
+        anchor_valid_d[ladder_side_s4] = 1'b0;
+      end
+    end
+  end
+
+  // A side that empties while it slides is released once it is free, if it
+  // is still empty then
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      release_late[s] = release_wait_q[s] && !side_sliding[s] && !defer_side_busy[s] &&
+                        !held_busy[s] && (total_q[s] == '0) &&
+                        (ladder_sched_status[s].count == '0) && ladder_sched_status[s].horizon_inf;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if ((empty_s5 && side_sliding[s] && (side_bs_s5 == book_side_t'(s))) ||
+            (ladder_empty_s4 && side_sliding[s] && (ladder_side_s4 == book_side_t'(s)))) begin
+          release_wait_q[s] <= 1'b1;
+        end else if (!side_sliding[s] && !defer_side_busy[s] && !held_busy[s]) begin
+          release_wait_q[s] <= 1'b0;
+        end
+        if (valid_s4 && clear_s4 && (side_bs_s4[BookSideW-1:1] == book_t'(s >> 1))) begin
+          release_wait_q[s] <= 1'b0;
+        end
       end
     end
   end

@@ -6,7 +6,9 @@ module sdw_sched_held
   import sdw_pkg::*;
   import sdw_sched_pkg::*;
 #(
-    parameter int unsigned Entries = 8
+    parameter int unsigned Entries = 16,
+
+    localparam int unsigned EntryW = $clog2(Entries)
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +25,7 @@ module sdw_sched_held
     input key_t [1:0] sched_held_direct_key,
 
     // Overflow changes of the event in S+3 that find a held write
+    input  logic       [1:0] sched_held_probe_valid,
     input  book_side_t       sched_held_probe_side,
     input  key_t       [1:0] sched_held_probe_key,
     output logic       [1:0] held_sched_probe_hit,
@@ -35,7 +38,7 @@ module sdw_sched_held
     input logic [NumBookSides-1:0] sched_held_anchor_valid,
     input key_t [NumBookSides-1:0] sched_held_anchor_key,
     input logic [NumBookSides-1:0] sched_held_anchor_moved,
-    input logic                    sched_held_enable,
+    input logic [NumBookSides-1:0] sched_held_side_enable,
 
     // Drain into the level store
     output logic       held_sched_drain_valid,
@@ -53,10 +56,10 @@ module sdw_sched_held
     output count_t     held_sched_spill_count,
     input  logic       sched_held_spill_take,
 
-    output logic [NumBookSides-1:0] held_sched_side_busy
+    output logic [NumBookSides-1:0] held_sched_side_busy,
+    output logic [      EntryW:0] held_sched_free,
+    output logic [NumBookSides-1:0] held_slide_ovf_pending
 );
-
-  localparam int unsigned EntryW = $clog2(Entries);
 
   typedef struct packed {
     book_side_t side;
@@ -92,7 +95,8 @@ module sdw_sched_held
       clear_hit[e] = entry_valid_q[e] && sched_held_clear_valid &&
                      (entry_q[e].side[BookSideW-1:1] == sched_held_clear_book);
       for (int p = 0; p < 2; p++) begin
-        probe_hit[p][e] = entry_valid_q[e] && (entry_q[e].side == sched_held_probe_side) &&
+        probe_hit[p][e] = entry_valid_q[e] && sched_held_probe_valid[p] &&
+                          (entry_q[e].side == sched_held_probe_side) &&
                           (entry_q[e].key == sched_held_probe_key[p]);
       end
     end
@@ -104,6 +108,7 @@ module sdw_sched_held
   // ---------------------------------------------------------------------------
   // An entry touched by the event in S+3 or S+4 waits, so its drain never
   // lands after a newer write of the same level.
+  logic [Entries-1:0] entry_enabled;
   logic [Entries-1:0] entry_quiet;
   logic [Entries-1:0] drain_ready;
   logic               drain_found;
@@ -118,7 +123,8 @@ module sdw_sched_held
     spill_found = 1'b0;
     spill_index = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      entry_quiet[e] = entry_valid_q[e] && sched_held_enable &&
+      entry_enabled[e] = sched_held_side_enable[entry_q[e].side];
+      entry_quiet[e] = entry_valid_q[e] && entry_enabled[e] &&
                        !sched_held_anchor_moved[entry_q[e].side] &&
                        !write_hit[0][e] && !write_hit[1][e] &&
                        !direct_hit[0][e] && !direct_hit[1][e] && !clear_hit[e] &&
@@ -251,12 +257,43 @@ module sdw_sched_held
   end
 
   // ---------------------------------------------------------------------------
-  // Busy sides
+  // Busy sides and free entries
   // ---------------------------------------------------------------------------
   always_comb begin
     held_sched_side_busy = '0;
+    held_sched_free      = '0;
     for (int e = 0; e < Entries; e++) begin
       if (entry_valid_q[e]) held_sched_side_busy[entry_q[e].side] = 1'b1;
+      held_sched_free = held_sched_free + (EntryW + 1)'(!valid_next[e]);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overflow inserts in flight
+  // ---------------------------------------------------------------------------
+  // An entry sent to the overflow store has landed there once its result
+  // returns, two cycles after the take.
+  logic       [1:0] spill_history_q;
+  book_side_t [1:0] spill_side_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_history_q <= '0;
+    end else begin
+      spill_history_q <= {spill_history_q[0], sched_held_spill_take && spill_found};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    spill_side_q[0] <= held_sched_spill_side;
+    spill_side_q[1] <= spill_side_q[0];
+  end
+
+  always_comb begin
+    held_slide_ovf_pending = '0;
+    if (spill_found) held_slide_ovf_pending[held_sched_spill_side] = 1'b1;
+    for (int k = 0; k < 2; k++) begin
+      if (spill_history_q[k]) held_slide_ovf_pending[spill_side_q[k]] = 1'b1;
     end
   end
 

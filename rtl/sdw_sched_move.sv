@@ -23,7 +23,7 @@ module sdw_sched_move
     // Side and book state
     input logic [NumBookSides-1:0] sched_move_anchor_valid,
     input key_t [NumBookSides-1:0] sched_move_anchor_key,
-    input logic [    NumBooks-1:0] sched_move_book_storing,
+    input logic [NumBookSides-1:0] sched_move_side_unplaced,
     input logic [NumBookSides-1:0] sched_move_drain_recent,
     input logic [       OvfIdxW:0] sched_move_ovf_occupancy,
 
@@ -35,7 +35,6 @@ module sdw_sched_move
     output key_t                          move_slide_switch_key,
 
     // Flow
-    output logic       [    NumBooks-1:0] move_sched_block,
     output logic                          move_sched_refill_pause,
     output logic       [NumBookSides-1:0] move_sched_side_moving,
     output logic                          move_sched_kill_valid,
@@ -147,7 +146,7 @@ module sdw_sched_move
         .move_ctx_plan_void       (slide_move_plan_void[ctx_side[c]]),
         .move_ctx_anchor_valid    (sched_move_anchor_valid[ctx_side[c]]),
         .move_ctx_anchor_key      (sched_move_anchor_key[ctx_side[c]]),
-        .move_ctx_book_storing    (sched_move_book_storing[ctx_side[c][BookSideW-1:1]]),
+        .move_ctx_book_storing    (sched_move_side_unplaced[ctx_side[c]]),
         .move_ctx_drain_recent    (sched_move_drain_recent[ctx_side[c]]),
         .move_ctx_ovf_room        (ovf_room_q),
         .ctx_move_kill_valid      (ctx_kill_valid[c]),
@@ -417,23 +416,8 @@ module sdw_sched_move
   end
 
   // ---------------------------------------------------------------------------
-  // Books held and sides moving
+  // Sides moving
   // ---------------------------------------------------------------------------
-  // Books with a slide pending or running start no event. The block is
-  // raised from the slow decision itself, so no event of the book starts
-  // after the one two cycles behind the trigger.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      move_sched_block <= '0;
-    end else begin
-      for (int b = 0; b < NumBooks; b++) begin
-        move_sched_block[b] <= pending_q[book_side(book_t'(b), SideBid)] ||
-            pending_q[book_side(book_t'(b), SideAsk)] ||
-            (slide_move_slow_s6 && (slide_move_side_s6[BookSideW-1:1] == book_t'(b)));
-      end
-    end
-  end
-
   always_comb begin
     move_sched_side_moving = '0;
     move_slide_busy        = pending_q;

@@ -137,9 +137,10 @@ module sdw_sched_move_ctx
   // ---------------------------------------------------------------------------
   // Plan
   // ---------------------------------------------------------------------------
-  // The target the trigger decided is planned once no event of the book has
-  // a store or overflow write left and no held write of the side can still
-  // land. A side that lost its anchor meanwhile is left alone.
+  // The target the trigger decided is planned once no change of the side
+  // placed without that target has a store or overflow write left and no
+  // held write of the side can still land. A side that lost its anchor
+  // meanwhile is left alone.
   key_t                            plan_distance;
   logic                            plan_move;
   logic                            plan_better;

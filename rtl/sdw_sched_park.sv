@@ -5,7 +5,9 @@
 module sdw_sched_park
   import sdw_pkg::*;
 #(
-    parameter int unsigned Depth = 8
+    parameter int unsigned Depth = 16,
+
+    localparam int unsigned PtrW = $clog2(Depth)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,16 +15,28 @@ module sdw_sched_park
     input logic                       sched_park_valid,
     input event_done_t                sched_park_done,
     input logic                       sched_park_force,
+    input logic        [         1:0] sched_park_wait,
     input logic        [NumBooks-1:0] sched_park_hold,
     input logic                       sched_park_lost_valid,
     input book_t                      sched_park_lost_book,
 
+    // Results of deferred changes, and books whose waits a clear cancels
+    input logic            sched_park_patch_valid,
+    input logic [PtrW-1:0] sched_park_patch_index,
+    input logic            sched_park_patch_change,
+    input qty_t            sched_park_patch_qty,
+    input count_t          sched_park_patch_count,
+    input logic            sched_park_patch_wrap,
+    input logic            sched_park_patch_full,
+    input logic            sched_park_release_valid,
+    input book_t           sched_park_release_book,
+
     output logic                       park_egress_valid,
     output event_done_t                park_egress_done,
-    output logic        [NumBooks-1:0] park_sched_book_parked
+    output logic        [NumBooks-1:0] park_sched_book_parked,
+    output logic        [    PtrW-1:0] park_sched_tail,
+    output logic        [        PtrW:0] park_sched_free
 );
-
-  localparam int unsigned PtrW = $clog2(Depth);
 
   typedef logic [PtrW:0] fill_t;
 
@@ -35,6 +49,7 @@ module sdw_sched_park
   fill_t                      fill_q;
   fill_t       [NumBooks-1:0] book_fill_q;
   logic        [NumBooks-1:0] lost_q;
+  logic        [   Depth-1:0][1:0] wait_q;
 
   event_done_t                head;
   book_t                      in_book;
@@ -50,7 +65,8 @@ module sdw_sched_park
   assign direct  = sched_park_valid && !sched_park_force && (book_fill_q[in_book] == '0) &&
                    !lost_q[in_book];
   assign push = sched_park_valid && !direct;
-  assign pop = (fill_q != '0) && !sched_park_hold[head.ev.book] && !direct;
+  assign pop = (fill_q != '0) && !sched_park_hold[head.ev.book] && (wait_q[head_q] == '0) &&
+               !direct;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,8 +85,55 @@ module sdw_sched_park
     end
   end
 
+  assign park_sched_tail = tail_q;
+  assign park_sched_free = fill_t'(Depth) - (fill_q + fill_t'(push));
+
+  // ---------------------------------------------------------------------------
+  // Unfinished changes
+  // ---------------------------------------------------------------------------
+  // A record parked with a deferred change leaves only once the change's
+  // result has been written into it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q <= '0;
+    end else begin
+      for (int e = 0; e < Depth; e++) begin
+        if (sched_park_patch_valid && (sched_park_patch_index == PtrW'(e))) begin
+          wait_q[e][sched_park_patch_change] <= 1'b0;
+        end
+        if (sched_park_release_valid && (entry_q[e].ev.book == sched_park_release_book)) begin
+          wait_q[e] <= '0;
+        end
+      end
+      if (push) begin
+        wait_q[tail_q] <= (sched_park_release_valid && (in_book == sched_park_release_book)) ?
+                          2'b00 : sched_park_wait;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (push) entry_q[tail_q] <= sched_park_done;
+    if (push) begin
+      entry_q[tail_q] <= sched_park_done;
+    end
+    if (sched_park_patch_valid) begin
+      if (sched_park_patch_change) begin
+        entry_q[sched_park_patch_index].change1.qty   <= sched_park_patch_qty;
+        entry_q[sched_park_patch_index].change1.count <= sched_park_patch_count;
+      end else begin
+        entry_q[sched_park_patch_index].change0.qty   <= sched_park_patch_qty;
+        entry_q[sched_park_patch_index].change0.count <= sched_park_patch_count;
+      end
+      if (sched_park_patch_wrap) begin
+        entry_q[sched_park_patch_index].ev.stale <= 1'b1;
+        entry_q[sched_park_patch_index].ev.error <= ErrQtyOvf;
+      end else if (sched_park_patch_full) begin
+        entry_q[sched_park_patch_index].ev.stale <= 1'b1;
+        if (entry_q[sched_park_patch_index].ev.error == ErrNone) begin
+          entry_q[sched_park_patch_index].ev.error <= ErrOvfFull;
+        end
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -122,7 +185,7 @@ module sdw_sched_park
 
   always_comb begin
     for (int b = 0; b < NumBooks; b++) begin
-      park_sched_book_parked[b] = (book_fill_q[b] != '0) || lost_q[b];
+      park_sched_book_parked[b] = book_fill_q[b] != '0;
     end
   end
 

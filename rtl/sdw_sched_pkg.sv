@@ -19,15 +19,16 @@ package sdw_sched_pkg;
   // ---------------------------------------------------------------------------
   // Overflow port owners
   // ---------------------------------------------------------------------------
-  typedef enum logic [2:0] {
-    OwnNone   = 3'd0,
-    OwnEvent0 = 3'd1,  // first overflow change of an event, issued in S+3
-    OwnEvent1 = 3'd2,  // second overflow change, issued in S+4
-    OwnClear  = 3'd3,
-    OwnSlide  = 3'd4,
-    OwnSnap   = 3'd5,
-    OwnHeld   = 3'd6,  // held write whose key lies beyond the window
-    OwnRefill = 3'd7
+  typedef enum logic [3:0] {
+    OwnNone   = 4'd0,
+    OwnEvent0 = 4'd1,  // first overflow change of an event, issued in S+3
+    OwnEvent1 = 4'd2,  // second overflow change, issued in S+4
+    OwnClear  = 4'd3,
+    OwnSlide  = 4'd4,
+    OwnSnap   = 4'd5,
+    OwnHeld   = 4'd6,  // held write whose key lies beyond the window
+    OwnRefill = 4'd7,
+    OwnDefer  = 4'd8   // change deferred behind a slide
   } ovf_owner_e;
 
   // ---------------------------------------------------------------------------

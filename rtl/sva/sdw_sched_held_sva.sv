@@ -1,20 +1,19 @@
 // =============================================================================
-// sdw_sched_held_sva.sv : held write placement and wait bound
+// sdw_sched_held_sva.sv : held write placement and allocation
 // =============================================================================
 
 module sdw_sched_held_sva
   import sdw_pkg::*;
 #(
-    parameter int unsigned Entries = 8
+    parameter int unsigned Entries = 16
 ) (
     input logic               clk,
     input logic               rst_n,
-    input logic               sched_held_enable,
+    input logic [        1:0] new_needed,
+    input logic [        1:0] new_found,
     input logic [Entries-1:0] entry_valid_q,
-    input logic [Entries-1:0] load,
     input logic [Entries-1:0] drainable_q,
     input logic [Entries-1:0] spillable_q,
-    input logic [Entries-1:0] droppable_q,
     input logic               held_sched_drain_valid,
     input logic               held_sched_spill_valid,
     input logic               sched_held_drain_take,
@@ -22,42 +21,12 @@ module sdw_sched_held_sva
 );
 
   // ---------------------------------------------------------------------------
-  // Wait bound
+  // No held write lost
   // ---------------------------------------------------------------------------
-  // An entry whose key has a store under its side's anchor leaves the buffer
-  // within HeldWaitMax cycles in which held writes are enabled. Cycles in
-  // which the move engine runs, or in which the key is still better than the
-  // window, do not count.
-  localparam int unsigned HeldWaitMax = 64;
-  localparam int unsigned AgeW = $clog2(HeldWaitMax + 2);
-
-  logic [Entries-1:0][AgeW-1:0] age_q;
-  logic [Entries-1:0]           age_ok;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_q <= '0;
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        if (!entry_valid_q[e] || load[e]) begin
-          age_q[e] <= '0;
-        end else if (sched_held_enable &&
-                     (drainable_q[e] || spillable_q[e] || droppable_q[e]) &&
-                     (age_q[e] != AgeW'(HeldWaitMax + 1))) begin
-          age_q[e] <= age_q[e] + 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      age_ok[e] = !entry_valid_q[e] || (age_q[e] <= AgeW'(HeldWaitMax));
-    end
-  end
-
-  held_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) &age_ok);
+  // The ingress credit keeps enough entries free for every event already
+  // started, so a write with no entry of its key always finds a free one.
+  held_write_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) (new_needed & ~new_found) == '0);
 
   // ---------------------------------------------------------------------------
   // Placement
@@ -80,12 +49,11 @@ bind sdw_sched_held sdw_sched_held_sva #(
 ) u_sdw_sched_held_sva (
     .clk                   (clk),
     .rst_n                 (rst_n),
-    .sched_held_enable     (sched_held_enable),
+    .new_needed            (new_needed),
+    .new_found             (new_found),
     .entry_valid_q         (entry_valid_q),
-    .load                  (load),
     .drainable_q           (drainable_q),
     .spillable_q           (spillable_q),
-    .droppable_q           (droppable_q),
     .held_sched_drain_valid(held_sched_drain_valid),
     .held_sched_spill_valid(held_sched_spill_valid),
     .sched_held_drain_take (sched_held_drain_take),

@@ -6,7 +6,8 @@ module sdw_sched_sva
   import sdw_pkg::*;
 #(
     parameter int unsigned NumContexts = 8,
-    parameter int unsigned MaxPerSide  = 4
+    parameter int unsigned MaxPerSide  = 4,
+    parameter int unsigned HeldEntries = 16
 ) (
     // The checker reads only some fields of the shared records
     // verilator lint_off UNUSEDSIGNAL
@@ -31,8 +32,13 @@ module sdw_sched_sva
     input logic       [            1:0] held_in_ladder,
     input logic       [            1:0] held_needed,
     input logic       [            1:0] held_found,
+    input logic       [HeldEntries-1:0] held_valid,
+    input logic       [HeldEntries-1:0] held_load,
+    input logic       [HeldEntries-1:0] held_enabled,
+    input logic       [HeldEntries-1:0] held_ready,
+    input logic                         engine_idle,
     input logic                         park_push,
-    input logic       [            3:0] park_fill,
+    input logic       [            4:0] park_fill,
     input logic                         sched_deep_find_valid_f0,
     input logic       [NumContexts-1:0] refill_active,
     input logic       [NumContexts-1:0] refill_head,
@@ -98,13 +104,13 @@ module sdw_sched_sva
   // ---------------------------------------------------------------------------
   // One done bundle per event
   // ---------------------------------------------------------------------------
-  logic [2:0] outstanding_q;
+  logic [4:0] outstanding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + 3'(ordtab_sched_valid_s3) - 3'(sched_egress_valid_s6);
+      outstanding_q <= outstanding_q + 5'(ordtab_sched_valid_s3) - 5'(sched_egress_valid_s6);
     end
   end
 
@@ -112,9 +118,9 @@ module sdw_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_egress_valid_s6 |-> (outstanding_q != '0));
 
-  // Records parked behind a slide add to the two in the pipeline
+  // Parked records add to the three in the pipeline
   outstanding_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 3'd7);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 5'd19);
 
   record_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) ordtab_sched_valid_s3 |-> ##2 valid_s5);
@@ -138,14 +144,52 @@ module sdw_sched_sva
   held_buffer_never_full :
   assert property (@(posedge clk) disable iff (!rst_n) &(~held_needed | held_found));
 
+  // ---------------------------------------------------------------------------
+  // Held-write wait bound
+  // ---------------------------------------------------------------------------
+  // An entry whose key has a store under its side's anchor leaves the buffer
+  // within HeldWaitMax cycles in which its side may drain and no slide
+  // context moves levels. The engine keeps priority on slot B and on the
+  // overflow port, so cycles of a move do not count.
+  localparam int unsigned HeldWaitMax = 64;
+  localparam int unsigned AgeW = $clog2(HeldWaitMax + 2);
+
+  logic [HeldEntries-1:0][AgeW-1:0] held_age_q;
+  logic [HeldEntries-1:0]           held_age_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_age_q <= '0;
+    end else begin
+      for (int e = 0; e < HeldEntries; e++) begin
+        if (!held_valid[e] || held_load[e]) begin
+          held_age_q[e] <= '0;
+        end else if (held_enabled[e] && engine_idle && held_ready[e] &&
+                     (held_age_q[e] != AgeW'(HeldWaitMax + 1))) begin
+          held_age_q[e] <= held_age_q[e] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < HeldEntries; e++) begin
+      held_age_ok[e] = !held_valid[e] || (held_age_q[e] <= AgeW'(HeldWaitMax));
+    end
+  end
+
+  held_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) &held_age_ok);
+
   park_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> (park_fill < 4'd8));
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> (park_fill < 5'd16));
 
 
 endmodule
 
 bind sdw_sched sdw_sched_sva #(
-    .NumContexts(NumContexts)
+    .NumContexts(NumContexts),
+    .HeldEntries(HeldEntries)
 ) u_sdw_sched_sva (
     .clk                      (clk),
     .rst_n                    (rst_n),
@@ -168,6 +212,11 @@ bind sdw_sched sdw_sched_sva #(
     .held_in_ladder           ({result_s4.change1.in_ladder, result_s4.change0.in_ladder}),
     .held_needed              (u_held.new_needed),
     .held_found               (u_held.new_found),
+    .held_valid               (u_held.entry_valid_q),
+    .held_load                (u_held.load),
+    .held_enabled             (u_held.entry_enabled),
+    .held_ready               (u_held.drainable_q | u_held.spillable_q | u_held.droppable_q),
+    .engine_idle              (!(|side_moving)),
     .park_push                (u_park.push),
     .park_fill                (u_park.fill_q),
     .sched_deep_find_valid_f0 (sched_deep_find_valid_f0),

@@ -350,6 +350,7 @@ module tb_levelpipe;
     // A record that waits behind a slide of its book is counted, not failed
     if (latency > (head.two_changes ? 4 : 3)) begin
       records_late++;
+      flow_note_late(int'(head.done.ev.book));
       if (latency > latency_max) latency_max = latency;
     end
     if (latency < 3) good = 0;
@@ -1069,6 +1070,7 @@ module tb_levelpipe;
 
   `include "dv/unit/levelpipe/levelpipe_find_cases.svh"
   `include "dv/unit/levelpipe/levelpipe_ovf_cases.svh"
+  `include "dv/unit/levelpipe/levelpipe_flow_cases.svh"
 
   initial begin
     int seed;
@@ -1093,6 +1095,7 @@ module tb_levelpipe;
     test_slide_walk(10, 1, 1500);
     test_slide_walk(11, 0, 5000);
     ovf_cases();
+    flow_cases();
     test_deep_churn(4000);
     test_horizon_churn(8, 0, 20000);
     test_horizon_churn(9, 1, 20000);

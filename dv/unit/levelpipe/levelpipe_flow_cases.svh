@@ -1,0 +1,281 @@
+// =============================================================================
+// levelpipe_flow_cases.svh : events of a book during its own slide
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Flow activity
+// ---------------------------------------------------------------------------
+longint flow_moving;
+longint flow_held;
+longint flow_deferred;
+longint flow_parked;
+longint flow_held_lost;
+int     flow_held_peak;
+int     flow_late [NumBooks];
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    int held_now;
+    if (u_sched.valid_s4) begin
+      for (int c = 0; c < 2; c++) begin
+        if (u_sched.moving_s4[c] && (c == 0 ? u_sched.change0_s4.valid : u_sched.change1_s4.valid))
+          flow_moving++;
+        if (u_sched.defer_s4[c]) flow_deferred++;
+        if (u_sched.patch_s4[c]) flow_parked++;
+      end
+      if (u_sched.moving_s4[0] && u_sched.held0_s4) flow_held++;
+      if (u_sched.moving_s4[1] && u_sched.held1_s4) flow_held++;
+    end
+    for (int w = 0; w < 2; w++) begin
+      if (u_sched.u_held.new_needed[w] && !u_sched.u_held.new_found[w]) flow_held_lost++;
+    end
+    held_now = $countones(u_sched.u_held.entry_valid_q);
+    if (held_now > flow_held_peak) flow_held_peak = held_now;
+  end
+end
+
+// Late records per book, counted by the record checker
+function automatic void flow_note_late(int book);
+  flow_late[book]++;
+endfunction
+
+function automatic void flow_expect(bit good, string what);
+  if (good) begin
+    passed++;
+  end else begin
+    failed++;
+    $display("ERROR cycle %0d flow: %s", cycle, what);
+  end
+endfunction
+
+// Empties a side best level first, so that refills read every level back
+// from both stores
+task automatic flow_drain(int book, int side, int limit);
+  longint key;
+  int     bs;
+  bs = 2 * book + side;
+  for (int i = 0; i < limit; i++) begin
+    if (!best_key(bs, key)) break;
+    gen_delete(book, side, key, 0);
+    wait_for_room();
+  end
+  wait_settled(40);
+endtask
+
+// ---------------------------------------------------------------------------
+// Better slide, events on ladder levels during the move
+// ---------------------------------------------------------------------------
+// Sixty levels 100 keys apart, then an add 1,500 keys better spills the
+// levels beyond the new window. The book's next events change ladder levels
+// inside the new window and add levels near the new touch. Their records
+// must leave on time.
+task automatic flow_better_ladder(int book, int side);
+  longint base;
+  int     bs;
+  int     late_before;
+  longint moving_before;
+  bs   = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  base = 400000 + 64 * longint'($urandom_range(200));
+  for (int i = 0; i < 60; i++) gen_add(book, side, base + longint'(i * 100), 10 + i);
+  wait_settled(20);
+  late_before   = flow_late[book];
+  moving_before = flow_moving;
+  gen_add(book, side, base - 1500, 7);
+  for (int i = 0; i < 6; i++) begin
+    gen_modify(book, side, base + longint'(i * 100), 0, base + longint'(i * 100), 20 + i);
+    gen_add(book, side, base - 1500 + 7 + longint'(i), 3 + i);
+  end
+  wait_settled(40);
+  flow_expect(flow_late[book] == late_before,
+              $sformatf("%0d late records of book %0d during a better slide",
+                        flow_late[book] - late_before, book));
+  flow_expect(flow_moving > moving_before, "no moving change during a better slide");
+  check_ladder(bs, "flow better ladder");
+  flow_drain(book, side, 80);
+  check_ladder(bs, "flow better ladder drained");
+endtask
+
+// ---------------------------------------------------------------------------
+// Better slide, change below the ladder in a leaving word
+// ---------------------------------------------------------------------------
+task automatic flow_better_deferred(int book, int side);
+  longint base;
+  int     bs;
+  longint parked_before;
+  bs   = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  base = 900000 + 64 * longint'($urandom_range(200));
+  for (int i = 0; i < 60; i++) gen_add(book, side, base + longint'(i * 100), 10 + i);
+  wait_settled(20);
+  parked_before = flow_parked;
+  gen_add(book, side, base - 1500, 7);
+  gen_modify(book, side, base, 0, base, 31);
+  gen_delete(book, side, base + 3500, 0);
+  gen_execute(book, side, base + 3600, 0, 5);
+  gen_modify(book, side, base + 3400, 0, base + 3400, 77);
+  gen_add(book, side, base + 3450, 9);
+  gen_modify(book, side, base + 100, 0, base + 100, 41);
+  wait_settled(40);
+  flow_expect(flow_parked > parked_before, "no change deferred below the ladder (better slide)");
+  check_ladder(bs, "flow better deferred");
+  flow_drain(book, side, 80);
+  check_ladder(bs, "flow better deferred drained");
+endtask
+
+// ---------------------------------------------------------------------------
+// Worse slide, change below the ladder in a reused word
+// ---------------------------------------------------------------------------
+// A hundred levels 5 keys apart from the anchor's touch and six overflow
+// levels. Deleting the best 39 levels moves the touch past the guard band,
+// and the worse slide restores the overflow levels. Changes of those levels
+// follow at once, below the ladder.
+task automatic flow_worse_deferred(int book, int side);
+  longint base;
+  int     bs;
+  longint parked_before;
+  longint key;
+  bs   = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  base = -600000 + 64 * longint'($urandom_range(200));
+  for (int i = 0; i < 100; i++) gen_add(book, side, base + longint'(i * 5), 4 + i);
+  for (int j = 0; j < 6; j++) gen_add(book, side, base + 3800 + longint'(j * 20), 50 + j);
+  wait_settled(20);
+  parked_before = flow_parked;
+  for (int i = 0; i < 39; i++) begin
+    void'(best_key(bs, key));
+    gen_delete(book, side, key, 0);
+  end
+  gen_modify(book, side, base + 300, 0, base + 300, 17);
+  gen_delete(book, side, base + 3840, 0);
+  gen_add(book, side, base + 3850, 12);
+  gen_execute(book, side, base + 3880, 0, 3);
+  gen_add(book, side, base + 3820, 6);
+  gen_modify(book, side, base + 305, 0, base + 305, 23);
+  wait_settled(40);
+  flow_expect(flow_parked > parked_before, "no change deferred below the ladder (worse slide)");
+  check_ladder(bs, "flow worse deferred");
+  flow_drain(book, side, 120);
+  check_ladder(bs, "flow worse deferred drained");
+endtask
+
+// ---------------------------------------------------------------------------
+// New best levels of many books during a long spill
+// ---------------------------------------------------------------------------
+// One side spills about 150 levels. Meanwhile twelve other books each add a
+// level better than their window twice, which takes a held write each.
+task automatic flow_held_many();
+  longint base;
+  longint far;
+  longint lost_before;
+  base = 1300000;
+  for (int b = 0; b < 13; b++) gen_clear(b);
+  wait_settled(20);
+  for (int i = 0; i < 200; i++) gen_add(0, 0, base + longint'(i * 20), 5 + i % 7);
+  for (int b = 1; b < 13; b++) gen_add(b, 1, 70000 + longint'(b * 5000), 3);
+  wait_settled(20);
+  lost_before    = flow_held_lost;
+  flow_held_peak = 0;
+  gen_add(0, 0, base - 3000, 9);
+  for (int round = 0; round < 2; round++) begin
+    for (int b = 1; b < 13; b++) begin
+      far = 70000 + longint'(b * 5000) - 600 * longint'(round + 1);
+      gen_add(b, 1, far, 4 + round);
+    end
+  end
+  wait_settled(60);
+  flow_expect(flow_held_lost == lost_before,
+              $sformatf("%0d held writes lost during a long spill", flow_held_lost - lost_before));
+  $display("flow: held-write buffer peak %0d entries during the long spill", flow_held_peak);
+  for (int b = 1; b < 13; b++) check_ladder(2 * b + 1, "flow held many");
+  check_ladder(0, "flow held many spill");
+  for (int b = 1; b < 13; b++) flow_drain(b, 1, 10);
+  flow_drain(0, 0, 220);
+  check_ladder(0, "flow held many drained");
+endtask
+
+// ---------------------------------------------------------------------------
+// Review finding DR-1
+// ---------------------------------------------------------------------------
+// Ask side with A = 0, touch 300 and next level 700, and an overflow level
+// so that the slide needs the engine. Deleting the touch starts a worse
+// slide to 320, and an add at 300 follows two cycles later. Against the old
+// anchor that add lies in the guard band, so placed there it would write
+// slot 300, which after the slide means key 4,396.
+task automatic flow_dr1(int book);
+  int bs;
+  bs = 2 * book + 1;
+  gen_clear(book);
+  wait_settled(20);
+  gen_add(book, 1, 330, 5);
+  gen_add(book, 1, 700, 6);
+  gen_add(book, 1, 5000, 7);
+  gen_add(book, 1, 300, 8);
+  gen_delete(book, 1, 330, 0);
+  wait_settled(20);
+  flow_expect(model.anchor[bs] == 0, "DR-1 case does not start from anchor 0");
+  gen_delete(book, 1, 300, 0);
+  gen_add(book, 1, 300, 9);
+  gen_add(book, 1, 4396, 2);
+  wait_settled(40);
+  check_ladder(bs, "flow DR-1");
+  for (int i = 0; i < 40; i++) gen_add(book, 1, 710 + longint'(i * 10), 1 + i);
+  wait_settled(20);
+  flow_drain(book, 1, 60);
+  check_ladder(bs, "flow DR-1 drained");
+endtask
+
+task automatic flow_cases();
+  if ($test$plusargs("heldtrace")) $display("T%0d flow better ladder", cycle);
+  flow_better_ladder(12, 1);
+  if ($test$plusargs("heldtrace")) $display("T%0d flow better deferred", cycle);
+  flow_better_deferred(13, 0);
+  if ($test$plusargs("heldtrace")) $display("T%0d flow worse deferred", cycle);
+  flow_worse_deferred(14, 1);
+  if ($test$plusargs("heldtrace")) $display("T%0d flow held many", cycle);
+  flow_held_many();
+  if ($test$plusargs("heldtrace")) $display("T%0d flow dr1", cycle);
+  flow_dr1(15);
+  $display("flow: moving changes %0d, held %0d, deferred %0d, parked %0d, held writes lost %0d",
+           flow_moving, flow_held, flow_deferred, flow_parked, flow_held_lost);
+endtask
+// DEBUGTMP
+always @(posedge clk) begin
+  if (rst_n && $test$plusargs("heldtrace")) begin
+    for (int e = 0; e < 16; e++) begin
+      if (u_sched.u_held.entry_valid_q[e] && u_sched.u_sdw_sched_sva.held_age_q[e] > 60) begin
+        $display("HT%0d e%0d side %0d key %0d cnt %0d drn %0d spl %0d drp %0d en %0d quiet %0d anchor %0d/%0d moved %0d slot %0d odd %0d evb %0d sw %0d df %0d ovfown %0d spillv %0d moving %h",
+          cycle, e, u_sched.u_held.entry_q[e].side, $signed(u_sched.u_held.entry_q[e].key), u_sched.u_held.entry_q[e].count,
+          u_sched.u_held.drainable_q[e], u_sched.u_held.spillable_q[e], u_sched.u_held.droppable_q[e],
+          u_sched.u_held.entry_enabled[e], u_sched.u_held.entry_quiet[e],
+          u_sched.anchor_valid_q[u_sched.u_held.entry_q[e].side], $signed(u_sched.anchor_key_q[u_sched.u_held.entry_q[e].side]),
+          u_sched.anchor_moved_q[u_sched.u_held.entry_q[e].side], u_sched.drain_take, u_sched.phase_odd_q, u_sched.event_b_s4,
+          u_sched.slide_write_take, u_sched.defer_store_take, u_sched.owner_s0, u_sched.spill_valid, u_sched.side_moving);
+      end
+    end
+  end
+end
+always @(posedge clk) begin
+  if (rst_n && $test$plusargs("heldtrace") && (cycle % 5000 == 0)) begin
+    $display("T%0d pend %0d staged %0d block %h movepend %h ctxbusy %h defer fill %0d head side %0d st %0d sidefree %h slidebusy %h heldbusy %h orphan %h relwait %h parkfill %0d",
+      cycle, pending.size(), staged_valid, sched_ingress_block, u_sched.u_move.pending_q, u_sched.u_move.ctx_busy,
+      u_sched.u_defer.fill_q, u_sched.u_defer.head.side, u_sched.u_defer.state_q, u_sched.defer_side_free, u_sched.slide_busy, u_sched.held_busy,
+      u_sched.orphan_q, u_sched.release_wait_q, u_sched.u_park.fill_q);
+    $display("T%0d head patch %0d indexed %0d live %0d loc %0d key %0d dq %0d dc %0d anchor %0d/%0d ready %0d",
+      cycle, u_sched.u_defer.head.patch, u_sched.u_defer.indexed_q[u_sched.u_defer.head_q], u_sched.u_defer.live_q[u_sched.u_defer.head_q],
+      u_sched.u_defer.head_loc, $signed(u_sched.u_defer.head.delta.key), $signed(u_sched.u_defer.head.delta.dqty), u_sched.u_defer.head.delta.dcount,
+      u_sched.anchor_valid_q[u_sched.u_defer.head.side], $signed(u_sched.anchor_key_q[u_sched.u_defer.head.side]), u_sched.u_defer.head_ready);
+    $fflush();
+  end
+end
+always @(posedge clk) begin
+  if (rst_n && $test$plusargs("heldtrace") && cycle < 12000) begin
+    if (u_sched.valid_s4 && (u_sched.defer_s4 != 0)) $display("D%0d defer push side %0d %b patch %b k0 %0d k1 %0d mov %b hit %b inl %b%b", cycle, u_sched.side_bs_s4, u_sched.defer_s4, u_sched.patch_s4,
+       $signed(u_sched.change0_s4.key), $signed(u_sched.change1_s4.key), u_sched.moving_s4, u_sched.defer_hit_s4, u_sched.result_s4.change1.in_ladder, u_sched.result_s4.change0.in_ladder);
+    if (u_sched.park_valid && u_sched.park_wait != 0) $display("D%0d park wait %b tail %0d", cycle, u_sched.park_wait, u_sched.park_tail);
+    if (u_sched.patch_valid) $display("D%0d patch idx %0d ch %0d", cycle, u_sched.patch_index, u_sched.patch_change);
+  end
+end
