@@ -164,9 +164,12 @@ Any free cycle  Slide engine, then a held write beyond the window, then a
 A held change is always in the ladder, so its store part is an absolute
 level. It waits in a buffer of 16 entries, one per key with the last write
 kept, and is written through slot B in an even cycle that no event uses once
-its side's anchor covers the key and its side has no slide pending, running
-or waiting. Entries of other sides keep draining while a side slides, and the
-move engine keeps priority on slot B and on the overflow port. Every book is
+its side's anchor covers the key and no context moves the side's levels.
+Entries of other sides keep draining while a side slides, and the move
+engine keeps priority on slot B and on the overflow port. Before a context
+plans, an entry lands against the old anchor, which is safe because a live
+level that the plan would leave better than the window is the touch and
+replaces the plan first. Every book is
 blocked at ingress while fewer than 6 entries would be free after this
 cycle's writes. Between that cycle and the block taking effect at most three
 started events reach S+4, each with at most two held changes, so a held write
@@ -175,9 +178,10 @@ always finds an entry, which the held-write checker asserts
 the window before the entry is written, and the entry is then inserted into
 the overflow store (OvfInsert) in a free cycle of its port. A level lost to a
 full store there is reported like a level lost by a spill. A later store write
-of the same key removes the entry. A change that would go to the overflow
-store while an entry of its key waits is found in S+3 and treated as a held
-change instead, so the entry takes its new absolute level. An entry whose level
+of the same key removes the entry. Every change of a key whose entry waits is
+found in S+3. When the ladder applied it, the entry takes its new absolute
+level, and otherwise the change is deferred behind the entry (section 6.1),
+so no change reads a level that only the entry holds. An entry whose level
 has emptied is dropped when its key lies outside the window. No entry waits
 more than 64 cycles in which its side may drain and no slide context moves
 levels once its key has a store, which the scheduler's checker asserts. From the cycle an entry is chosen for
@@ -307,35 +311,63 @@ words that change hands, and the level store address never depends on the
 anchor. A change whose store differs under *A* and *P* is a moving change, and
 its store part is held or deferred as the table below shows.
 
-=============================================  ===============================
-Moving change                                  Store part
-=============================================  ===============================
-Applied by the ladder, level store or better   Held write (absolute level)
-than the window under *P*
-Applied by the ladder, overflow under *P*      Deferred (delta)
-Below the ladder                               Deferred (delta), record parked
-Any change of a key already deferred           Deferred (delta)
-=============================================  ===============================
+=================================================  ===============================
+Moving change                                      Store part
+=================================================  ===============================
+Applied by the ladder, overflow under *P*          Deferred (delta)
+Applied by the ladder, overflow under *A* only     Deferred (delta)
+Other changes applied by the ladder                Held write (absolute level)
+Below the ladder                                   Deferred (delta), record parked
+Any change of a key already deferred               Deferred (delta)
+=================================================  ===============================
 
-A change applied by the ladder whose key moves to the overflow store is
-deferred rather than held, because the spill has already copied the old level
-there and an insert would duplicate it. Held writes land once the side is
-free and its anchor covers the key, which re-checks them against *A'*.
+A change whose key lies in the overflow store under *A* or *P* may have a copy
+there (the spill's copy, or the level a restore has not taken yet) that an
+absolute write would duplicate or leave behind, so it is deferred. The
+exception is a key in the overflow store under *A* and better than the window
+under *P*, which is held. Such a level cannot have existed when the slide was
+decided, because it would have been the touch, so it has no copy. A held
+write of a moving change therefore never has a stored copy. Held writes of
+moving changes that arrive while the context moves land once it has let the
+side go and the anchor covers the key, which re-checks them against *A'*.
 
 Deferred changes wait in order in a queue of 16 entries holding the side, key,
 dqty and dcount, and, for a change below the ladder, the park entry and
 change index of its record. The event's record is parked with that change
 marked unfinished, and later records of its book join the park buffer behind
-it. A book with a deferred change is blocked at ingress until its queue
-entries are applied. The queue applies its head once the side is free and
-holds no held write, so every held write of the key has landed first. A key
-in the window is read, changed and written through slot B in an even cycle
-that events and restores leave, and a deeper key is changed by an overflow
-update in a cycle that events and the engine leave on that port. The level
-after the change is written into the parked record, and a wrap or a full
-overflow store marks that record and makes the book stale. A deferred change
-with no record that loses its level is reported like a level lost by a spill.
-Refills and snapshot steps of a side wait while it has deferred changes.
+it. A book with an unfinished record is blocked at ingress until its queue
+entries are applied. A deferred change applied by the ladder blocks nothing.
+
+The queue applies its head whenever no context moves the levels of the
+head's side, the side's anchor is settled, and no held write of the head's
+key waits. A key in the window is read, changed and written through slot B in
+an even cycle that events and restores leave, and a deeper key is changed by
+an overflow update in a cycle that events and the engine leave on that port.
+A change issued in the last two cycles holds off a fast slide and a context
+plan of its side, like a held drain. A key better than the window has no level
+in either store, because a live level there would be the touch with its slide
+still pending, so such a change is dropped. The level store and the overflow
+update ignore a change of an absent level that does not create it (the level
+a full store took back from a spill). The level after the change is written
+into the parked record, and a wrap or a full overflow store marks that record
+and makes the book stale. A deferred change with no record that loses its
+level is reported like a level lost by a spill.
+
+The stores lag the ladder while a side has held or deferred changes, so a
+refill must not read them then. A held or deferred change kills the refills
+of its side in flight, and no refill of a side starts while it has a deferred
+change or a held write with a store location. Refills of a sliding side also
+wait from its hand-over to the engine until the engine lets it go, and
+snapshot steps wait while the side has deferred changes.
+
+A context plans only once no change of its side placed without knowing the
+side's current target is between S+3 and S+6, and no deferred change of its
+side waits. An event in S+3 to S+6 of the side, or a clear of its book, in the
+cycle the engine is given a target or a replacement target counts as such, and
+so does an event placed while the side was not sliding. While a context waits
+for deferred changes of its side, the book is blocked at ingress, so the
+queue drains. The engine therefore moves levels with every earlier change
+applied, and later changes keep out of the words it moves.
 
 Records wait only in the park buffer, which has 16 entries. A book with a
 parked record is blocked at ingress, so only its events already started can
@@ -343,12 +375,10 @@ follow that record. Every book is blocked while the park buffer or the
 deferred queue would have fewer than 6 free entries after this cycle, for the
 same reason as the held-write buffer.
 
-A context plans only once no change of its side placed without knowing the
-side's current target is between S+3 and S+6. An event in S+3 to S+6 of the
-side, or a clear of its book, in the cycle the engine is given a target or a
-replacement target counts as such, and so does an event placed while the
-side was not sliding. This takes at most four cycles after the decision, and
-later changes keep out of the words the engine moves.
+A book is also blocked while a better slide of one of its sides is with the
+engine and the overflow occupancy plus the side's levels outside the overflow
+store plus 6 exceeds 256. The spill could then fill the store, and the book's
+own creations must not take entries ahead of it.
 
 A clear of a book with a sliding side cancels the rest of that slide. From
 S+4 of the clear until the side is free, the engine's level store writes and
@@ -358,9 +388,9 @@ the engine leaves the cleared book alone. The side loses its anchor with the
 clear as usual, while the slide unit still sees the old anchor and gets no
 passes of the side, so its plan stays the target the engine runs to and no
 event placed after the clear starts a slide against it. The book is blocked
-at ingress from the clear's S+3 until the side is free. Deferred
-changes of the book are dropped at the clear and their parked records are
-released as they stand.
+at ingress from the clear's S+3 until the side is free. Deferred changes of
+the book are dropped at the clear and their parked records are released as
+they stand.
 
 A side that events empty while it slides keeps its anchor, because the
 engine and the side's held and deferred changes are placed against it. Its
@@ -370,7 +400,7 @@ has no held or deferred change, and is still empty.
 Nothing is lost. Every store part goes to exactly one of the store under *A*,
 the held-write buffer or the deferred queue. A store part placed under *A* is
 in a word that no engine of its side moves, or was placed before the engine
-planned, and the context waits for it. Held and deferred parts land only
-after the engine has let the side go, in the order of their events, and the
-three buffers never overflow because of their ingress credits.
-
+planned, and the context waits for it. Held parts land only after the engine
+has let the side go, deferred parts before the side's next engine run and in
+the order of their events, and the three buffers never overflow because of
+their ingress credits.

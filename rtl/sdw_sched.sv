@@ -170,6 +170,9 @@ module sdw_sched
   logic         [NumBookSides-1:0]            slide_plan_void;
   logic         [NumBookSides-1:0]            orphan_q;
   logic         [NumBookSides-1:0]            defer_side_busy;
+  logic         [NumBookSides-1:0]            held_busy;
+  logic         [NumBookSides-1:0]            held_stored;
+  logic                                       defer_ovf_take;
   logic         [NumBookSides-1:0]            side_sliding;
   logic         [NumBookSides-1:0]            release_wait_q;
   logic         [NumBookSides-1:0]            release_late;
@@ -197,6 +200,8 @@ module sdw_sched
   logic       [NumBookSides-1:0] side_moving_q;
   logic                          refill_kill_valid;
   book_side_t                    refill_kill_side;
+  logic                          kill_valid;
+  book_side_t                    kill_side;
   logic                          refill_find_valid;
   logic       [        CtxW-1:0] refill_find_tag;
   book_side_t                    refill_find_side;
@@ -250,9 +255,9 @@ module sdw_sched
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
-      .sched_refill_side_block      (side_moving | side_moving_q | defer_side_busy),
-      .sched_refill_kill_valid      (refill_kill_valid),
-      .sched_refill_kill_side       (refill_kill_side),
+      .sched_refill_side_block      (move_busy | side_moving_q | defer_side_busy | held_stored),
+      .sched_refill_kill_valid      (kill_valid),
+      .sched_refill_kill_side       (kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
       .sched_refill_switch_valid    (switch_valid),
       .sched_refill_switch_side     (switch_side),
@@ -366,11 +371,13 @@ module sdw_sched
   assign moving_s3[0] = sliding_s3 && (planned0_s3 != place0_s3);
   assign moving_s3[1] = sliding_s3 && (planned1_s3 != place1_s3);
 
+  // A change of a key whose held write still waits goes to that held write,
+  // or is deferred behind it when the ladder cannot give its level
   always_comb begin
-    loc0_s3 = ((place0_s3 == LocOvf) && held_probe_hit_s3[0]) ? LocHeld : place0_s3;
-    loc1_s3 = ((place1_s3 == LocOvf) && held_probe_hit_s3[1]) ? LocHeld : place1_s3;
-    if (moving_s3[0] || defer_hit_s3[0]) loc0_s3 = LocHeld;
-    if (moving_s3[1] || defer_hit_s3[1]) loc1_s3 = LocHeld;
+    loc0_s3 = place0_s3;
+    loc1_s3 = place1_s3;
+    if (moving_s3[0] || defer_hit_s3[0] || held_probe_hit_s3[0]) loc0_s3 = LocHeld;
+    if (moving_s3[1] || defer_hit_s3[1] || held_probe_hit_s3[1]) loc1_s3 = LocHeld;
   end
   assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3);
 
@@ -436,7 +443,8 @@ module sdw_sched
   logic          ovf_first1_s4;
   logic [1:0]    moving_s4;
   logic [1:0]    defer_hit_s4;
-  logic [1:0]    ovf_side_s4;
+  logic [1:0]    ovf_copy_s4;
+  logic [1:0]    held_hit_s4;
 
   always_comb begin
     ev_next_s3 = ev_s3;
@@ -472,8 +480,9 @@ module sdw_sched
       ovf_first1_s4 <= ovf_first1_s3;
       moving_s4 <= moving_s3;
       defer_hit_s4 <= defer_hit_s3;
-      ovf_side_s4 <= {(planned1_s3 == LocOvf) || (place1_s3 == LocOvf),
-                      (planned0_s3 == LocOvf) || (place0_s3 == LocOvf)};
+      held_hit_s4 <= held_probe_hit_s3;
+      ovf_copy_s4 <= {(planned1_s3 == LocOvf) || ((place1_s3 == LocOvf) && (planned1_s3 != LocHeld)),
+                      (planned0_s3 == LocOvf) || ((place0_s3 == LocOvf) && (planned0_s3 != LocHeld))};
     end
   end
 
@@ -507,12 +516,22 @@ module sdw_sched
   logic [1:0] defer_s4;
   logic [1:0] patch_s4;
 
+  // A key with a held write has no stored copy, so a change of it that the
+  // ladder applied joins the held write.
+  function automatic logic defer_change(input logic defer_hit, input logic held_hit,
+                                        input logic moving, input logic in_ladder,
+                                        input logic ovf_copy);
+    if (defer_hit) return 1'b1;
+    if (!in_ladder) return moving || held_hit;
+    return moving && ovf_copy && !held_hit;
+  endfunction
+
   assign defer_s4[0] = valid_s4 && change0_s4.valid &&
-                       (defer_hit_s4[0] ||
-                        (moving_s4[0] && (!result_s4.change0.in_ladder || ovf_side_s4[0])));
+                       defer_change(defer_hit_s4[0], held_hit_s4[0], moving_s4[0],
+                                    result_s4.change0.in_ladder, ovf_copy_s4[0]);
   assign defer_s4[1] = valid_s4 && change1_s4.valid &&
-                       (defer_hit_s4[1] ||
-                        (moving_s4[1] && (!result_s4.change1.in_ladder || ovf_side_s4[1])));
+                       defer_change(defer_hit_s4[1], held_hit_s4[1], moving_s4[1],
+                                    result_s4.change1.in_ladder, ovf_copy_s4[1]);
   assign patch_s4[0] = defer_s4[0] && !result_s4.change0.in_ladder;
   assign patch_s4[1] = defer_s4[1] && !result_s4.change1.in_ladder;
 
@@ -610,7 +629,6 @@ module sdw_sched
   localparam int unsigned HeldEntries = 16;
   localparam int unsigned HeldFreeW = $clog2(HeldEntries) + 1;
 
-  logic [NumBookSides-1:0] held_busy;
   logic [NumBookSides-1:0] drain_recent_q;
   logic [NumBookSides-1:0] drain_recent;
   logic [   HeldFreeW-1:0] held_free;
@@ -619,6 +637,9 @@ module sdw_sched
   logic [NumBookSides-1:0] held_slide_ovf_pending;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [NumBookSides-1:0] held_side_enable;
+  book_side_t              defer_head_side;
+  key_t                    defer_head_key;
+  logic                    defer_head_held;
 
   sdw_sched_held #(
       .Entries(HeldEntries)
@@ -637,6 +658,9 @@ module sdw_sched
       .sched_held_probe_side(event_side_s3),
       .sched_held_probe_key({ordtab_sched_event_s3.change1.key, ordtab_sched_event_s3.change0.key}),
       .held_sched_probe_hit(held_probe_hit_s3),
+      .sched_held_query_side(defer_head_side),
+      .sched_held_query_key(defer_head_key),
+      .held_sched_query_hit(defer_head_held),
       .sched_held_clear_valid(valid_s4 && clear_s4),
       .sched_held_clear_book(ev_s4.book),
       .sched_held_anchor_valid(anchor_valid_q),
@@ -656,27 +680,31 @@ module sdw_sched
       .held_sched_spill_count(spill_count),
       .sched_held_spill_take(spill_take),
       .held_sched_side_busy(held_busy),
+      .held_sched_side_stored(held_stored),
       .held_sched_free(held_free),
       .held_slide_ovf_pending(held_slide_ovf_pending)
   );
 
-  always_comb begin
-    drain_recent = drain_recent_q;
-    if (drain_take) drain_recent[drain_side] = 1'b1;
-  end
-
-  // Drains issued in the last two cycles may still be writing
+  // Held drains and deferred changes issued in the last two cycles may still
+  // be writing, so neither a fast slide nor a context plan of their side
+  // goes ahead of them
+  logic [NumBookSides-1:0] store_take;
   logic [NumBookSides-1:0] drain_last_q;
+
+  always_comb begin
+    store_take = '0;
+    if (drain_take) store_take[drain_side] = 1'b1;
+    if (defer_store_take || defer_ovf_take) store_take[defer_head_side] = 1'b1;
+    drain_recent = drain_recent_q | store_take;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drain_last_q   <= '0;
       drain_recent_q <= '0;
     end else begin
-      drain_last_q <= '0;
-      if (drain_take) drain_last_q[drain_side] <= 1'b1;
-      drain_recent_q <= drain_last_q;
-      if (drain_take) drain_recent_q[drain_side] <= 1'b1;
+      drain_last_q   <= store_take;
+      drain_recent_q <= drain_last_q | store_take;
     end
   end
 
@@ -762,7 +790,6 @@ module sdw_sched
   ovf_result_t ovf_result;
   logic        defer_ovf_valid;
   ovf_op_t     defer_ovf_op;
-  logic        defer_ovf_take;
 
   always_comb begin
     sched_ovf_op_valid = 1'b0;
@@ -1452,9 +1479,41 @@ module sdw_sched
       .move_sched_lost_book       (slide_lost_book)
   );
 
-  // Held writes of a side wait from its slide decision until it is free, and
-  // other sides keep draining
-  assign held_side_enable = ~slide_busy;
+  // A held or deferred change leaves the stores behind the ladder, so the
+  // refills of its side in flight are killed, and new ones wait for the held
+  // and deferred writes. The engine's kill goes first and a lagging one
+  // waits a cycle in a register.
+  logic       lag_now;
+  logic       lag_q;
+  book_side_t lag_side_q;
+
+  assign lag_now = valid_s4 && ((held0_s4 || held1_s4) || (defer_s4 != '0));
+
+  logic lag_wait;
+
+  assign lag_wait = lag_now && (refill_kill_valid || lag_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_q      <= 1'b0;
+      lag_side_q <= '0;
+    end else begin
+      lag_q <= lag_wait || (lag_q && refill_kill_valid);
+      if (lag_wait) lag_side_q <= side_bs_s4;
+    end
+  end
+
+  always_comb begin
+    kill_valid = refill_kill_valid || lag_now || lag_q;
+    kill_side  = refill_kill_side;
+    if (!refill_kill_valid) kill_side = lag_q ? lag_side_q : side_bs_s4;
+  end
+
+  // Held writes of a side wait while a context moves its levels, and other
+  // sides keep draining. Before the context plans they land against the old
+  // anchor, which is safe because a live level that the plan would leave
+  // better than the window is the touch and replaces the plan first.
+  assign held_side_enable = ~side_moving;
 
   // The anchor register takes the engine's switch one cycle after the engine
   // ends, and a search against the old anchor would miss the levels that the
@@ -1488,6 +1547,7 @@ module sdw_sched
 
   logic [NumBooks-1:0] book_release_wait;
   logic [NumBooks-1:0] book_orphan_now;
+  logic [NumBooks-1:0] book_defer_wait;
 
   always_comb begin
     book_orphan_now = '0;
@@ -1504,6 +1564,28 @@ module sdw_sched
     end
   end
 
+  // While a better slide of a side could fill the overflow store with its
+  // spill, its book starts nothing, so the book's own creations find the
+  // store full no earlier than in acceptance order.
+  typedef logic [TotalW+1:0] ovf_bound_t;
+
+  logic [NumBookSides-1:0] spill_risk;
+  logic [NumBooks-1:0]     book_spill_risk;
+
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      spill_risk[s] = move_busy[s] && !slide_plan_void[s] && anchor_valid_q[s] &&
+                      ($signed(slide_plan_key[s]) < $signed(anchor_key_q[s])) &&
+                      ((ovf_bound_t'(ovf_sched_occupancy) + ovf_bound_t'(total_q[s]) -
+                        ovf_bound_t'(ovf_levels_q[s]) + ovf_bound_t'(StartedChanges)) >
+                       ovf_bound_t'(OvfEntries));
+    end
+    for (int b = 0; b < NumBooks; b++) begin
+      book_spill_risk[b] = spill_risk[book_side(book_t'(b), SideBid)] ||
+                           spill_risk[book_side(book_t'(b), SideAsk)];
+    end
+  end
+
   assign credit_block = (held_free < HeldFreeW'(StartedChanges)) ||
                         (defer_free < (ParkIdxW + 1)'(StartedChanges)) ||
                         (park_free < (ParkIdxW + 1)'(StartedChanges));
@@ -1513,7 +1595,9 @@ module sdw_sched
       sched_ingress_block <= '0;
     end else begin
       sched_ingress_block <= ladder_low | defer_book_busy | book_parked | book_orphan |
-                             book_orphan_now | book_release_wait | {NumBooks{credit_block}};
+                             book_orphan_now | book_release_wait | book_spill_risk |
+                             book_defer_wait |
+                             {NumBooks{credit_block}};
     end
   end
 
@@ -1558,8 +1642,9 @@ module sdw_sched
       end
     end
 
-    // A target replaced in this cycle is not planned until the next
-    side_unplaced = '0;
+    // A target replaced in this cycle is not planned until the next, and no
+    // side plans while it has deferred changes
+    side_unplaced = defer_side_busy & ~side_moving;
     if (slide_slow_s6) side_unplaced[slide_side_s6] = 1'b1;
     for (int k = 0; k < PlacedStages; k++) begin
       for (int x = 0; x < 2; x++) begin
@@ -1613,9 +1698,25 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   logic [NumBookSides-1:0] defer_side_free;
 
-  // A side applies its deferred changes once no slide, held write or anchor
-  // change of it is pending
-  assign defer_side_free = ~slide_busy & ~move_busy & ~held_busy & ~anchor_moved_q & ~orphan_q;
+  // A side applies its deferred changes whenever no context moves its levels
+  // and its anchor is settled, each after any held write of its key. A
+  // context waiting to plan waits for them, so its engine moves the levels
+  // with every earlier change applied.
+  logic [NumBookSides-1:0] switch_now;
+  logic [NumBookSides-1:0] defer_wait;
+
+  always_comb begin
+    switch_now = '0;
+    if (switch_valid) switch_now[switch_side] = 1'b1;
+    defer_wait = move_busy & ~side_moving & defer_side_busy;
+    for (int b = 0; b < NumBooks; b++) begin
+      book_defer_wait[b] = defer_wait[book_side(book_t'(b), SideBid)] ||
+                           defer_wait[book_side(book_t'(b), SideAsk)];
+    end
+  end
+
+  assign defer_side_free = ~side_moving & ~side_moving_q & ~switch_now & ~anchor_moved_q &
+                           ~orphan_q;
 
   sdw_sched_defer #(
       .Entries (16),
@@ -1636,6 +1737,9 @@ module sdw_sched
       .sched_defer_clear_valid     (event_pass_s3 && event_clear_s3),
       .sched_defer_clear_book      (ev_s3.book),
       .sched_defer_side_free       (defer_side_free),
+      .defer_sched_head_side       (defer_head_side),
+      .defer_sched_head_key        (defer_head_key),
+      .sched_defer_head_held       (defer_head_held),
       .sched_defer_anchor_valid    (anchor_valid_q),
       .sched_defer_anchor_key      (anchor_key_q),
       .defer_sched_store_valid     (defer_store_valid),

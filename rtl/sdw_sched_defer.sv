@@ -33,8 +33,12 @@ module sdw_sched_defer
     input logic  sched_defer_clear_valid,
     input book_t sched_defer_clear_book,
 
-    // Sides that may apply their changes, and their anchors
+    // Sides that may apply their changes, their anchors, and a held write of
+    // the head's key still waiting
     input logic [NumBookSides-1:0] sched_defer_side_free,
+    output book_side_t              defer_sched_head_side,
+    output key_t                    defer_sched_head_key,
+    input  logic                    sched_defer_head_held,
     input logic [NumBookSides-1:0] sched_defer_anchor_valid,
     input key_t [NumBookSides-1:0] sched_defer_anchor_key,
 
@@ -158,7 +162,9 @@ module sdw_sched_defer
   );
   // A record must be parked before its result can patch it
   assign head_ready   = head_present && live_q[head_q] && (!head.patch || indexed_q[head_q]) &&
-                        sched_defer_side_free[head.side];
+                        sched_defer_side_free[head.side] && !sched_defer_head_held;
+  assign defer_sched_head_side = head.side;
+  assign defer_sched_head_key  = head.delta.key;
   assign head_skip    = (state_q == DefIdle) && head_present && !live_q[head_q];
 
   assign defer_sched_store_valid  = (state_q == DefIdle) && head_ready && (head_loc == LocDeep);

@@ -30,6 +30,12 @@ module sdw_sched_held
     input  key_t       [1:0] sched_held_probe_key,
     output logic       [1:0] held_sched_probe_hit,
 
+    // Level of the deferred queue's head, which waits for a held write of
+    // its key
+    input  book_side_t sched_held_query_side,
+    input  key_t       sched_held_query_key,
+    output logic       held_sched_query_hit,
+
     // Clear of a book
     input logic  sched_held_clear_valid,
     input book_t sched_held_clear_book,
@@ -57,6 +63,7 @@ module sdw_sched_held
     input  logic       sched_held_spill_take,
 
     output logic [NumBookSides-1:0] held_sched_side_busy,
+    output logic [NumBookSides-1:0] held_sched_side_stored,
     output logic [      EntryW:0] held_sched_free,
     output logic [NumBookSides-1:0] held_slide_ovf_pending
 );
@@ -101,6 +108,13 @@ module sdw_sched_held
       end
     end
     for (int p = 0; p < 2; p++) held_sched_probe_hit[p] = |probe_hit[p];
+    held_sched_query_hit = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (entry_valid_q[e] && (entry_q[e].side == sched_held_query_side) &&
+          (entry_q[e].key == sched_held_query_key)) begin
+        held_sched_query_hit = 1'b1;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -260,10 +274,14 @@ module sdw_sched_held
   // Busy sides and free entries
   // ---------------------------------------------------------------------------
   always_comb begin
-    held_sched_side_busy = '0;
-    held_sched_free      = '0;
+    held_sched_side_busy   = '0;
+    held_sched_side_stored = '0;
+    held_sched_free        = '0;
     for (int e = 0; e < Entries; e++) begin
       if (entry_valid_q[e]) held_sched_side_busy[entry_q[e].side] = 1'b1;
+      if (entry_valid_q[e] && (drainable_q[e] || spillable_q[e])) begin
+        held_sched_side_stored[entry_q[e].side] = 1'b1;
+      end
       held_sched_free = held_sched_free + (EntryW + 1)'(!valid_next[e]);
     end
   end

@@ -229,53 +229,11 @@ task automatic flow_dr1(int book);
 endtask
 
 task automatic flow_cases();
-  if ($test$plusargs("heldtrace")) $display("T%0d flow better ladder", cycle);
   flow_better_ladder(12, 1);
-  if ($test$plusargs("heldtrace")) $display("T%0d flow better deferred", cycle);
   flow_better_deferred(13, 0);
-  if ($test$plusargs("heldtrace")) $display("T%0d flow worse deferred", cycle);
   flow_worse_deferred(14, 1);
-  if ($test$plusargs("heldtrace")) $display("T%0d flow held many", cycle);
   flow_held_many();
-  if ($test$plusargs("heldtrace")) $display("T%0d flow dr1", cycle);
   flow_dr1(15);
   $display("flow: moving changes %0d, held %0d, deferred %0d, parked %0d, held writes lost %0d",
            flow_moving, flow_held, flow_deferred, flow_parked, flow_held_lost);
 endtask
-// DEBUGTMP
-always @(posedge clk) begin
-  if (rst_n && $test$plusargs("heldtrace")) begin
-    for (int e = 0; e < 16; e++) begin
-      if (u_sched.u_held.entry_valid_q[e] && u_sched.u_sdw_sched_sva.held_age_q[e] > 60) begin
-        $display("HT%0d e%0d side %0d key %0d cnt %0d drn %0d spl %0d drp %0d en %0d quiet %0d anchor %0d/%0d moved %0d slot %0d odd %0d evb %0d sw %0d df %0d ovfown %0d spillv %0d moving %h",
-          cycle, e, u_sched.u_held.entry_q[e].side, $signed(u_sched.u_held.entry_q[e].key), u_sched.u_held.entry_q[e].count,
-          u_sched.u_held.drainable_q[e], u_sched.u_held.spillable_q[e], u_sched.u_held.droppable_q[e],
-          u_sched.u_held.entry_enabled[e], u_sched.u_held.entry_quiet[e],
-          u_sched.anchor_valid_q[u_sched.u_held.entry_q[e].side], $signed(u_sched.anchor_key_q[u_sched.u_held.entry_q[e].side]),
-          u_sched.anchor_moved_q[u_sched.u_held.entry_q[e].side], u_sched.drain_take, u_sched.phase_odd_q, u_sched.event_b_s4,
-          u_sched.slide_write_take, u_sched.defer_store_take, u_sched.owner_s0, u_sched.spill_valid, u_sched.side_moving);
-      end
-    end
-  end
-end
-always @(posedge clk) begin
-  if (rst_n && $test$plusargs("heldtrace") && (cycle % 5000 == 0)) begin
-    $display("T%0d pend %0d staged %0d block %h movepend %h ctxbusy %h defer fill %0d head side %0d st %0d sidefree %h slidebusy %h heldbusy %h orphan %h relwait %h parkfill %0d",
-      cycle, pending.size(), staged_valid, sched_ingress_block, u_sched.u_move.pending_q, u_sched.u_move.ctx_busy,
-      u_sched.u_defer.fill_q, u_sched.u_defer.head.side, u_sched.u_defer.state_q, u_sched.defer_side_free, u_sched.slide_busy, u_sched.held_busy,
-      u_sched.orphan_q, u_sched.release_wait_q, u_sched.u_park.fill_q);
-    $display("T%0d head patch %0d indexed %0d live %0d loc %0d key %0d dq %0d dc %0d anchor %0d/%0d ready %0d",
-      cycle, u_sched.u_defer.head.patch, u_sched.u_defer.indexed_q[u_sched.u_defer.head_q], u_sched.u_defer.live_q[u_sched.u_defer.head_q],
-      u_sched.u_defer.head_loc, $signed(u_sched.u_defer.head.delta.key), $signed(u_sched.u_defer.head.delta.dqty), u_sched.u_defer.head.delta.dcount,
-      u_sched.anchor_valid_q[u_sched.u_defer.head.side], $signed(u_sched.anchor_key_q[u_sched.u_defer.head.side]), u_sched.u_defer.head_ready);
-    $fflush();
-  end
-end
-always @(posedge clk) begin
-  if (rst_n && $test$plusargs("heldtrace") && cycle < 12000) begin
-    if (u_sched.valid_s4 && (u_sched.defer_s4 != 0)) $display("D%0d defer push side %0d %b patch %b k0 %0d k1 %0d mov %b hit %b inl %b%b", cycle, u_sched.side_bs_s4, u_sched.defer_s4, u_sched.patch_s4,
-       $signed(u_sched.change0_s4.key), $signed(u_sched.change1_s4.key), u_sched.moving_s4, u_sched.defer_hit_s4, u_sched.result_s4.change1.in_ladder, u_sched.result_s4.change0.in_ladder);
-    if (u_sched.park_valid && u_sched.park_wait != 0) $display("D%0d park wait %b tail %0d", cycle, u_sched.park_wait, u_sched.park_tail);
-    if (u_sched.patch_valid) $display("D%0d patch idx %0d ch %0d", cycle, u_sched.patch_index, u_sched.patch_change);
-  end
-end
