@@ -380,6 +380,11 @@ engine and the overflow occupancy plus the side's levels outside the overflow
 store plus 6 exceeds 256. The spill could then fill the store, and the book's
 own creations must not take entries ahead of it.
 
+The slide unit keeps one held-back slide for all sides, and only a side whose
+context moves can need it. While two or more sides move, the books of the
+moving sides are blocked, so that two sides do not both decide a further
+slide while they move. Events already started can still do so.
+
 A clear of a book with a sliding side cancels the rest of that slide. From
 S+4 of the clear until the side is free, the engine's level store writes and
 summary clears for the side are dropped, its overflow operations are turned

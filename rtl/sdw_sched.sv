@@ -1548,6 +1548,22 @@ module sdw_sched
   logic [NumBooks-1:0] book_release_wait;
   logic [NumBooks-1:0] book_orphan_now;
   logic [NumBooks-1:0] book_defer_wait;
+  logic [NumBooks-1:0] book_moving_shared;
+  logic                moving_shared;
+
+  // The slide unit keeps one held-back slide for all sides, and only a side
+  // whose context moves can need it. While two or more sides move, the books
+  // of the moving sides start nothing, so that two of them do not both decide
+  // a further slide.
+  assign moving_shared = (side_moving & (side_moving - 1'b1)) != '0;
+
+  always_comb begin
+    for (int b = 0; b < NumBooks; b++) begin
+      book_moving_shared[b] = moving_shared &&
+                              (side_moving[book_side(book_t'(b), SideBid)] ||
+                               side_moving[book_side(book_t'(b), SideAsk)]);
+    end
+  end
 
   always_comb begin
     book_orphan_now = '0;
@@ -1596,7 +1612,7 @@ module sdw_sched
     end else begin
       sched_ingress_block <= ladder_low | defer_book_busy | book_parked | book_orphan |
                              book_orphan_now | book_release_wait | book_spill_risk |
-                             book_defer_wait |
+                             book_defer_wait | book_moving_shared |
                              {NumBooks{credit_block}};
     end
   end

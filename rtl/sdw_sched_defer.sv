@@ -106,10 +106,12 @@ module sdw_sched_defer
   // Occupied entries
   // ---------------------------------------------------------------------------
   logic         [Entries-1:0] occupied;
+  logic         [ IndexW-1:0] offset [Entries];
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      occupied[e] = (fill_t'(IndexW'(e - int'(head_q))) < fill_q);
+      offset[e]   = IndexW'(e) - head_q;
+      occupied[e] = {1'b0, offset[e]} < fill_q;
     end
   end
 
