@@ -685,15 +685,16 @@ module sdw_sched
       .held_slide_ovf_pending(held_slide_ovf_pending)
   );
 
-  // Held drains and deferred changes issued in the last two cycles may still
-  // be writing, so neither a fast slide nor a context plan of their side
-  // goes ahead of them
+  // Held drains and overflow inserts and deferred changes issued in the last
+  // two cycles may still be writing, so neither a fast slide nor a context
+  // plan of their side goes ahead of them
   logic [NumBookSides-1:0] store_take;
   logic [NumBookSides-1:0] drain_last_q;
 
   always_comb begin
     store_take = '0;
     if (drain_take) store_take[drain_side] = 1'b1;
+    if (spill_take) store_take[spill_side] = 1'b1;
     if (defer_store_take || defer_ovf_take) store_take[defer_head_side] = 1'b1;
     drain_recent = drain_recent_q | store_take;
   end
@@ -1552,16 +1553,54 @@ module sdw_sched
   logic                moving_shared;
 
   // The slide unit keeps one held-back slide for all sides, and only a side
-  // whose context moves can need it. While two or more sides move, the books
-  // of the moving sides start nothing, so that two of them do not both decide
-  // a further slide.
-  assign moving_shared = (side_moving & (side_moving - 1'b1)) != '0;
+  // whose context moves can need it. A pass of a moving side whose top leaves
+  // the guard band of the plan is taken to need it until the context ends.
+  // Meanwhile, and while two or more sides move, the books of the other
+  // moving sides start nothing and no other context plans, so that a second
+  // side does not decide a further slide. Events already started can still
+  // do so.
+  localparam key_t GuardLowKey  = key_t'(GuardLow);
+  localparam key_t GuardHighKey = key_t'(GuardHigh);
+
+  side_top_t               risk_top;
+  book_side_t              risk_side;
+  key_t                    risk_distance;
+  logic                    risk_now;
+  logic [NumBookSides-1:0] risk_q;
+  logic [NumBookSides-1:0] risk_any;
+  logic                    risk_held;
+
+  always_comb begin
+    risk_top      = result_s4.side ? result_s4.ask_top : result_s4.bid_top;
+    risk_side     = book_side(result_s4.book, result_s4.side);
+    risk_distance = risk_top.level.key - slide_plan_key[risk_side];
+    risk_now      = result_s4.valid && result_s4.committed &&
+                    ((result_s4.kind == LadEvent) || (result_s4.kind == LadAppend)) &&
+                    side_moving[risk_side] && risk_top.valid &&
+                    (($signed(risk_distance) < $signed(GuardLowKey)) ||
+                     ($signed(risk_distance) > $signed(GuardHighKey)));
+    risk_any = risk_q;
+    if (risk_now) risk_any[risk_side] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      risk_q <= '0;
+    end else begin
+      risk_q <= risk_any & side_moving;
+    end
+  end
+
+  assign risk_held     = risk_any != '0;
+  assign moving_shared = ((side_moving & (side_moving - 1'b1)) != '0) || risk_held;
 
   always_comb begin
     for (int b = 0; b < NumBooks; b++) begin
       book_moving_shared[b] = moving_shared &&
-                              (side_moving[book_side(book_t'(b), SideBid)] ||
-                               side_moving[book_side(book_t'(b), SideAsk)]);
+          ((side_moving[book_side(book_t'(b), SideBid)] &&
+            !risk_any[book_side(book_t'(b), SideBid)]) ||
+           (side_moving[book_side(book_t'(b), SideAsk)] &&
+            !risk_any[book_side(book_t'(b), SideAsk)]));
     end
   end
 
@@ -1660,7 +1699,7 @@ module sdw_sched
 
     // A target replaced in this cycle is not planned until the next, and no
     // side plans while it has deferred changes
-    side_unplaced = defer_side_busy & ~side_moving;
+    side_unplaced = (defer_side_busy | (risk_held ? ~risk_any : '0)) & ~side_moving;
     if (slide_slow_s6) side_unplaced[slide_side_s6] = 1'b1;
     for (int k = 0; k < PlacedStages; k++) begin
       for (int x = 0; x < 2; x++) begin
