@@ -116,13 +116,14 @@ output backpressure reaches the input as ``s_axis_tready`` low. No event is
 lost or duplicated because of backpressure.
 
 Events of a book keep starting while it slides its anchor (section 5.7). A
-book is held back only while an earlier event of it changes a level below
-the ladder in a leaf word that its slide moves, while it has a record waiting
-for such a change or for a slide that may lose a level, while a clear has
-cancelled its slide, or while a side that emptied during a slide waits for
-the slide to end. Every book is held back while the buffers that the
-scheduler keeps for such changes and records could be filled by the events
-already started. A held-back book's beats wait in a hold buffer of 8 beats
+book is held back while it has a record waiting for a change that its slide
+delays or for a slide that may lose a level, while its slide waits for such
+changes before it starts to move levels, while a clear has cancelled its
+slide, while a side of it that emptied during a slide waits for the slide to
+end, while a spill of its side could fill the overflow store, and while a
+side of it moves levels together with another side. Every book is held back
+while the buffers that the scheduler keeps for delayed changes and waiting
+records could be filled by the events already started. A held-back book's beats wait in a hold buffer of 8 beats
 shared by all books, and events of other books keep starting. Once a beat of
 a book waits there, every later beat of that book waits behind it, so the
 events of each book start in the order of their beats. The oldest held beat of a book that

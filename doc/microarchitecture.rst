@@ -186,7 +186,8 @@ has emptied is dropped when its key lies outside the window. No entry waits
 more than 64 cycles in which its side may drain and no slide context moves
 levels once its key has a store, which the scheduler's checker asserts. From the cycle an entry is chosen for
 the overflow store until its insert has landed there, ``held_slide_ovf_pending``
-is set for its side, and a worse fast slide of that side waits for it.
+is set for its side, and a worse fast slide of that side waits for it. The
+insert also holds off a fast slide of its side for two cycles, like a drain.
 
 Each side counts its live levels from the ladder results and from the store
 results of changes below the ladder. A side's anchor is released in the S+5 of
@@ -381,9 +382,11 @@ store plus 6 exceeds 256. The spill could then fill the store, and the book's
 own creations must not take entries ahead of it.
 
 The slide unit keeps one held-back slide for all sides, and only a side whose
-context moves can need it. While two or more sides move, the books of the
-moving sides are blocked, so that two sides do not both decide a further
-slide while they move. Events already started can still do so.
+context moves can need it. A pass of a moving side whose top leaves the guard
+band of the plan is taken to need it until that context ends. Meanwhile, and
+while two or more sides move, the books of the other moving sides are blocked
+and no other context plans, so that a second side does not decide a further
+slide. Events already started can still do so.
 
 A clear of a book with a sliding side cancels the rest of that slide. From
 S+4 of the clear until the side is free, the engine's level store writes and
