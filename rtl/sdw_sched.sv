@@ -172,6 +172,7 @@ module sdw_sched
   logic         [NumBookSides-1:0]            defer_side_busy;
   logic         [NumBookSides-1:0]            held_busy;
   logic         [NumBookSides-1:0]            held_stored;
+  logic         [NumBookSides-1:0]            switch_now;
   logic                                       defer_ovf_take;
   logic         [NumBookSides-1:0]            side_sliding;
   logic         [NumBookSides-1:0]            release_wait_q;
@@ -1513,8 +1514,10 @@ module sdw_sched
   // Held writes of a side wait while a context moves its levels, and other
   // sides keep draining. Before the context plans they land against the old
   // anchor, which is safe because a live level that the plan would leave
-  // better than the window is the touch and replaces the plan first.
-  assign held_side_enable = ~side_moving;
+  // better than the window is the touch and replaces the plan first. None is
+  // taken in the cycle the side's anchor switches, because it was placed
+  // against the anchor before the switch.
+  assign held_side_enable = ~side_moving & ~switch_now;
 
   // The anchor register takes the engine's switch one cycle after the engine
   // ends, and a search against the old anchor would miss the levels that the
@@ -1757,7 +1760,6 @@ module sdw_sched
   // and its anchor is settled, each after any held write of its key. A
   // context waiting to plan waits for them, so its engine moves the levels
   // with every earlier change applied.
-  logic [NumBookSides-1:0] switch_now;
   logic [NumBookSides-1:0] defer_wait;
 
   always_comb begin
