@@ -169,7 +169,8 @@ Entries of other sides keep draining while a side slides, and the move
 engine keeps priority on slot B and on the overflow port. Before a context
 plans, an entry lands against the old anchor, which is safe because a live
 level that the plan would leave better than the window is the touch and
-replaces the plan first. Every book is
+replaces the plan first. No entry is taken in the cycle its side's anchor
+switches, because its store was chosen against the anchor before the switch. Every book is
 blocked at ingress while fewer than 6 entries would be free after this
 cycle's writes. Between that cycle and the block taking effect at most three
 started events reach S+4, each with at most two held changes, so a held write
