@@ -289,33 +289,149 @@ sharing of the banks only in part. The table below lists the findings.
        It is dropped without an error, so the level exists only in the
        ladder.
      - High
-     - Not fixed. Known issue K29.
-     - None yet
+     - The buffer has 16 entries, entries of sides that are not moving keep
+       draining, and every book is blocked at ingress while fewer than 6
+       entries would be free. The checker ``held_write_never_lost`` asserts
+       that no held write is dropped.
+     - ``held_many``, ``slide_many_sides`` and the level pipeline case of
+       more than 8 books adding new best levels during a long spill
    * - B2
      - A held entry left deeper than the window is being moved to the
        overflow store when a modify makes its key the touch, and a fast worse
        slide passes because the side's overflow count does not yet show the
        insert. The store then holds a key inside the window.
      - High
-     - Not fixed. Known issue K29.
-     - None yet
+     - A worse slide of the side takes no fast path from the cycle such an
+       entry is chosen until its insert has landed.
+     - No test reproduces the case
    * - B3
      - The slot for a slide decided after the engine took its side's target
        is shared by every side, so a second side's held-back slide overwrites
        the first. A decision in the cycle the context takes the target
        rewrites a target already taken.
      - Medium
-     - Not fixed. Known issue K30.
-     - ``window_empty`` (known failure, missing slides)
+     - Every side has its own held-back slide, and a context does not plan in
+       the cycle its side is requested. The checker ``slide_never_lost``
+       asserts that the guard band of every side's reference anchor holds
+       its top.
+     - Checker in every top-level and level pipeline test. No test reaches
+       the held-back path or the same-cycle request.
    * - B4
      - A stream of price-changing modifies whose keys all fall in one bank
        keeps a refill whose unread levels lie in that bank waiting.
      - Medium
-     - Not fixed. The bank is the key's bit 0. Known issue K7.
-     - None yet
+     - Partly fixed. A search now follows a context that is full while the
+       ladder is short, so a stream that uses both banks no longer holds a
+       refill off. A stream whose levels all lie in one bank still does
+       (known issue K7).
+     - Level pipeline case modify_bank (measured)
    * - B5
      - The known-issues list and the first two review tables still described
        one engine and a walk that holds its book.
      - Low
      - The documents were brought up to date.
      - Document review
+
+Review of Events During a Slide
+===============================
+
+The change that lets events of a sliding book keep starting, with held and
+deferred store parts and a larger park buffer, was reviewed from the
+requirements, the plan and the microarchitecture document before its RTL was
+written. Every case was worked by hand and none was simulated. The design was
+then changed for the findings marked fixed. The table below lists the
+findings.
+
+.. list-table:: Findings on events during a slide
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A held entry of a level that also has a stored copy (a restore-range
+       level) ends deeper than the window after a replaced plan or a second
+       slide, and its insert duplicates the key in the overflow store, or
+       its drop as emptied leaves the copy as a phantom.
+     - High
+     - A moving change whose level may have a copy in the overflow store is
+       deferred as a delta instead of held, and held entries carry a flag for
+       a stored copy.
+     - No test reproduces the case
+   * - C2
+     - A side loses its last level while its slide waits or runs, the plan
+       becomes void, and the restore-range level stays in the overflow store
+       or in the level store as a phantom.
+     - High
+     - A side emptied during a slide keeps its anchor until the engine lets
+       it go, and its book is blocked meanwhile. Known issue K35.
+     - ``slide_dr1`` (a side that loses its last level while it slides)
+   * - C3
+     - A held deep level is pushed out of the ladder, and a later change
+       below the ladder reads the stale level from the store.
+     - High
+     - Every change looks up the held buffer in S+3 and takes the held level,
+       and refills stop while a held entry lies behind the ladder. The case
+       where the probe misses is known issue K36.
+     - No test reproduces the case
+   * - C4
+     - A clear right behind an event with a deferred change releases that
+       event's parked record without its level values.
+     - High
+     - Not fixed. Known issue K31.
+     - None yet
+   * - C5
+     - A quantity wrap or a full overflow store found when a deferred change
+       is applied arrives after later events of the book were applied.
+     - High
+     - Not fixed. Known issue K32.
+     - None yet
+   * - C6
+     - The sliding book's own events take overflow entries ahead of its
+       spill, so the wrong level is lost and the wrong records carry the
+       error.
+     - High
+     - While a spill could fill the overflow store, its book is blocked at
+       ingress from the decision to the last insert.
+     - ``ovf_fill``
+   * - C7
+     - One sliding book blocks every book through the global credits of the
+       held, deferred and park buffers, and the in-order deferred queue
+       makes other sides wait on a long slide.
+     - Medium
+     - Not fixed. Known issue K33.
+     - None yet
+   * - C8
+     - A ladder-applied change that is deferred blocks its book, so later
+       events lose the 10-cycle bound.
+     - Medium
+     - Only changes below the ladder park a record. Records still wait in
+       the cases of known issue K1.
+     - ``slide_dr5`` (known failure)
+   * - C9
+     - The reserve of a sliding side is not refilled while its events keep
+       emptying ladder levels.
+     - Medium
+     - Not fixed. Known issue K34.
+     - None yet
+   * - C10
+     - The specification still described the held book.
+     - Low
+     - Flow Control and Anchor Sliding were rewritten.
+     - Document review
+   * - C11
+     - A slide lost in the shared held-back slot (review finding B3) now
+       hangs its book through the deferred queue.
+     - High
+     - Every side has its own held-back slide (B3), and the checker
+       ``slide_never_lost`` asserts that no decided slide is lost.
+     - Every top-level and level pipeline test (checker)
+   * - C12
+     - The apply of a deferred change to a level that a full store already
+       took back is not defined.
+     - Low
+     - Such a change is reported like a level lost by a spill.
+     - None yet

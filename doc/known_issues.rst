@@ -19,32 +19,39 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - Events of a book whose slide moves levels lose the 10-cycle bound, and
-       such slides miss the 24-cycle budget.
-     - The book is held at ingress from the slide's decision to its anchor
-       switch. Events of other books keep starting, and a slide with nothing
-       to move holds nothing. Holding a beat costs its start slot, so with
-       input at exactly one beat every 2 cycles the held beats are caught up
-       only in input gaps and ``s_axis_tready`` can fall. The move engine has
-       four slide contexts, one side each. A context plans once the book's
-       events have written, overlaps the spill's reads and overflow inserts,
-       and keeps four restore takes open. Restore writes use slot B in even
-       cycles only. This is the second attempt at the budget. In the
-       ``levelpipe`` unit test (``make test``, seeds 1 to 3) a slide of at
-       most 4 levels took up to 23 cycles from its S+6 decision to the anchor
-       switch (36 before the contexts), which is about 31 cycles from the
-       trigger's acceptance, and the largest spill took 313 cycles. Slides
-       running at once were not exercised there. The top-level figures are in
-       K24.
+     - Events of a sliding book can still wait, and slides that move levels
+       miss the 24-cycle budget.
+     - Events of a sliding book start during its slide. A change in a word
+       that the slide moves is held (a ladder level) or deferred (a level
+       below the ladder, whose record is parked) and lands once the slide
+       ends. A record still waits when it is parked behind a deferred change,
+       while its book is blocked because its spill could fill the overflow
+       store, while its waiting context applies deferred changes, while two
+       sides of its book move or another slide of it is expected, and behind
+       the credit block of K33. A better slide searches and spills in rounds
+       one after the other, so a slide of at most 4 levels takes about 26
+       cycles from its trigger's acceptance on average, of which about 10
+       pass before the decision. This is the third look at the figure, and no
+       local change fits the budget. In ``uc3_walk`` (seed 22) 2,987 of
+       12,879 slides of at most 4 levels took over 24 cycles (at most 59),
+       2,378 records came late (at most 39 cycles, 904 of them behind a slide
+       of their own book) and ``s_axis_tready`` was low for 1,821 cycles with
+       a beat offered, where the design that held the sliding book had 12,381
+       late records and 10,485 such cycles. ``slide_flow_rate`` (seed 34)
+       gives 1,434 of 4,621 slides over 24 cycles (at most 66), 6,354 late
+       records (at most 57 cycles) and 7,005 held-off cycles. In
+       ``slide_dr5`` (seed 31) every record came within 8 cycles, while its
+       two 4-level spills took 46 and 44 cycles.
    * - K2
      - Refills from the overflow store are slower than from the level store.
-     - A window search that comes back exhausted while the side has overflow
-       levels continues with an overflow search, one at a time for every side,
-       in cycles that events, the move engine and held writes leave on the
-       overflow store's port, with no bound on its wait. In the ``levelpipe``
-       unit test (seeds 1 to 3) the reserve was refilled from the overflow
-       store within 10 to 16 cycles outside slides, against the 8-cycle
-       figure. ``ovf_recovery`` passes.
+     - Overflow searches of different refill contexts overlap, each result
+       returns two cycles after its grant, and a search that has waited 4
+       cycles goes ahead of the move engine and held writes. In the
+       ``levelpipe`` unit test (seeds 1 to 3) case ovf_pair refilled two sides
+       from the overflow store with lags of up to 188 cycles (6 of 41 over 8
+       cycles), and case ovf_tail with levels 4,700 ticks apart lagged more in
+       2 of 3 seeds than before the overlap, which is not traced. At the top
+       level the refill time is dominated by slides (K28, K34).
    * - K3
      - A snapshot walk has no time limit.
      - The walk holds no book. It reads in cycles that events, refills and
@@ -105,19 +112,19 @@ reasoning or by a probe. Each line gives the reason.
        burst beat start 3 cycles after acceptance and break the 10-cycle
        bound.
    * - K7
-     - Reserve refill time under price-changing modifies.
-     - The level store is split into two banks by key bit 0, and a refill read
-       takes the bank that the event read of its cycle leaves. This is the
-       first attempt at the figure. In ``modify_stream`` (seed 3) 11 of 19,951
-       price-changing modifies left fewer than 32 visible levels while the
-       side held 48, and the longest such stretch lasted 11 cycles. With one
-       bank, 19,945 did, for up to 39,893 cycles. Every record was exact. The
-       requirement's 8-cycle figure covers deletes and executes, which met it
-       in ``drain`` (at most 3 cycles). In the ``levelpipe`` unit test a moved
-       level was still refilled up to 16 cycles late (130 to 152 of 498 over 8
-       cycles), and the cause is not traced. A refill context offers only its
-       first unread level of each bank, so a modify stream whose keys all fall
-       in one bank can still hold a refill off (review finding B4).
+     - Reserve refill time under price-changing modifies whose levels all lie
+       in one bank of the level store.
+     - The level store has two banks split by key bit 0, and a search now
+       follows a refill context that is full while the ladder is short. This
+       is the second attempt at the figure. ``modify_stream`` (seed 3) left no
+       visible deficit in 19,951 modifies (11 before), and in the
+       ``levelpipe`` unit test no moved level waited over 8 cycles (0 of 498,
+       at most 4). A stream whose levels all lie in one bank still leaves one
+       read cycle per level taken, so in the unit case modify_bank with 48
+       levels every level was refilled late (398 of 398, at most 14 cycles).
+       Modifies whose old and new levels both lie below the ladder can keep
+       one bank busy in every cycle and hold a refill off without a bound
+       (review finding B4).
    * - K8
      - The anchor release case is reproduced at unit level only.
      - The ``levelpipe`` cases ovf_gap and ovf_tail drain sides whose last
@@ -181,31 +188,26 @@ reasoning or by a probe. Each line gives the reason.
        takes the move engine. How often appends take the fast path is not
        measured.
    * - K17
-     - OVF_LEVEL's high water can exceed the model's.
-     - The model takes the high water once per event, after the event's
-       slide, as the Overflow Store section of the specification counts
-       occupancy. The store counts every cycle, so a level that an event
-       creates deeper than the window and its own slide then restores is
-       counted. The ``errors`` test (seed 4) reads 0x0002_0000 where the
-       model gives 0x0001_0000.
-   * - K18
-     - A held write left deeper than the window waits for the overflow store's
-       port without a bound.
-     - Such an entry is moved to the overflow store in a cycle that events and
-       the move engine leave on that port. A bound checker asserts that an
-       entry leaves within 64 cycles in which held writes are enabled once its
-       key has a store, and it fires in ``ovf_fill`` (seed 23) at 51,619 ns,
-       while one book fills the overflow store at the full rate. Whether the
-       entry was starved of the port or kept retrying against a full store has
-       not been traced. No other test reaches the move, its loss into a full
-       store, or the redirect of an overflow change onto a waiting entry.
+     - OVF_LEVEL's high water can differ from the model's.
+     - The model takes the high water once per event in acceptance order,
+       after the event's slide, as the Overflow Store section of the
+       specification counts occupancy. The store counts every cycle, so a
+       level that an event creates deeper than the window and its own slide
+       then restores is counted, and the ``errors`` test (seed 4) reads
+       0x0002_0000 where the model gives 0x0001_0000. Because other books
+       pass a sliding book, a change of another book can also land before a
+       spill accepted ahead of it, so the peak is lower than the model's
+       (``held_many`` 141 against 144, ``slide_many_sides`` 40 against 41 in
+       one phase). The occupancy always equals the model's. The specification
+       has not decided which order the high water follows.
    * - K19
-     - ``sdw_sched.sv`` holds more than 600 lines of logic (1,453 lines), and
+     - ``sdw_sched.sv`` holds more than 600 lines of logic (2,027 lines), and
        ``sdw_sched_refill.sv``, ``sdw_sched_refill_ctx.sv``, ``sdw_snap.sv``
        and ``sdw_ordtab.sv`` are near that size.
      - The event path, the overflow port, the level totals, the stale
-       requests and the anchors are in one module. The slide trigger, the
-       move engine and its contexts, held writes and parked records are
+       requests, the anchors, the placement of changes during a slide and the
+       ingress credits are in one module. The slide trigger, the move engine
+       and its contexts, held writes, deferred changes and parked records are
        already split out.
    * - K20
      - The walk's window search starts strictly after the anchor key.
@@ -267,41 +269,77 @@ reasoning or by a probe. Each line gives the reason.
        that ignores ``full``. No document states that the FIFO drops such a
        push.
    * - K26
-     - ``empty_ladder`` fails on latency and held-off input.
+     - ``empty_ladder`` fails on slide time.
      - Sides whose last near levels are deleted at full rate while the anchor
-       slides and restores overflow levels. All 1,408 records equal the model,
-       no ladder ran empty above levels, and CNT_SLIDE and OVF_LEVEL equal the
-       model, but 10 records came late (at most 19 cycles), 20 deletes left a
-       visible deficit for up to 7 cycles, and ``s_axis_tready`` fell (K1).
+       slides and restores overflow levels. All 1,408 records equal the model
+       and came within 8 cycles, and no ladder ran empty above levels, but 9
+       of 56 slides of at most 4 levels took over 24 cycles (at most 58), and
+       8 deletes left a visible deficit for up to 7 cycles (K1).
    * - K27
      - ``window_empty`` fails on slide time and latency.
      - Sides whose window empties while the overflow store holds their levels
        slide to their first overflow level. All 472 records, CNT_SLIDE (30)
-       and OVF_LEVEL equal the model, but slides that moved 1 level took up to
-       144 cycles, 4 records came late (at most 54 cycles) and
-       ``s_axis_tready`` fell (K1).
+       and OVF_LEVEL equal the model, but 6 of 16 slides of at most 4 levels
+       took over 24 cycles (at most 142), and 4 records came late (at most 54
+       cycles, K1).
    * - K28
      - ``deep_refill`` fails on refill time and latency.
      - Sides drained through levels whose deeper half lies in the overflow
        store. All 772 records equal the model and no ladder ran empty above
-       levels, but 75 of 406 deletes and executes left a visible deficit for
-       up to 103 cycles against the 8-cycle figure, because refills from the
-       overflow store search one at a time (K2), and 121 records came late (at
-       most 99 cycles, K1).
-   * - K29
-     - The held-write buffer can overflow, and a held write moved to the
-       overflow store can race a worse slide (review findings B1 and B2).
-     - Held writes drain only while no slide context moves levels, so during a
-       long slide new best levels of more than 8 other books find the buffer
-       full and are dropped without an error. A held entry moved to the
-       overflow store while a fast worse slide passes its checks can leave the
-       store holding a key inside the window. Both are data corruption, shown
-       by reasoning and not reproduced by any test.
-   * - K30
-     - A slide decided after the engine took its side's target can be lost
-       (review finding B3).
-     - The slot that keeps such a slide is shared by every side, so a second
-       side's held-back slide overwrites the first, and a decision in the
-       cycle a context takes the target rewrites a target already taken. The
-       side keeps an anchor whose guard band does not hold its touch until its
-       next event.
+       levels, but 145 of 406 deletes and executes left a visible deficit for
+       up to 341 cycles against the 8-cycle figure, and 104 records came late
+       (at most 135 cycles). Each delete of a far level starts a slide, whose
+       context stops the side's refills, and a sliding side's reserve is not
+       refilled until its slide ends (K34). Before events of a sliding book
+       were let through, 75 deletes left a deficit of up to 103 cycles.
+   * - K31
+     - A clear right behind an event with a deferred change sends that
+       event's record without its level values (review finding C4).
+     - The clear drops the book's deferred changes and releases their parked
+       records as they stand. Shown by reasoning, and no test reaches it.
+   * - K32
+     - An error found when a deferred change is applied comes after later
+       events of the book (review finding C5).
+     - A quantity wrap or a full overflow store found by the apply marks the
+       parked record and makes the book stale, but events of the book that
+       started behind the deferred one were already applied, where the model
+       drops them. This is the case of K14 and K15 for deferred changes.
+       Shown by reasoning, and no test reaches it.
+   * - K33
+     - One sliding book can hold the input of every book (review finding C7).
+     - Every book is blocked at ingress while the held-write buffer, the
+       deferred queue or the park buffer (16 entries each) would have fewer
+       than 6 free entries, and the deferred queue applies its entries in one
+       order for all sides, so an entry waits behind that of a side still
+       moving. Adds at about 10 new prices during a limit move can take the
+       held credit.
+   * - K34
+     - The reserve of a sliding side is not refilled until its slide ends
+       (review finding C9).
+     - A slide context stops its side's refills. While the side's events
+       keep emptying ladder levels, only the block of a side with fewer than
+       4 ladder levels protects it. ``slide_flow_rate`` (seed 34) had 435 of
+       45,527 deletes and executes leave a visible deficit for up to 31
+       cycles, and K28 shows the effect on a drain.
+   * - K35
+     - A side emptied during its slide keeps its anchor until the slide ends,
+       and CNT_SLIDE can then differ from the model.
+     - The anchor is released when the engine lets the side go. Levels added
+       meanwhile by events already started can start a further slide that the
+       model does not make. ``slide_dr1`` (seed 30) reads CNT_SLIDE 20 where
+       the model gives 18, with every record and snapshot equal to the model.
+   * - K36
+     - A held level that later drops out of the ladder can be read stale.
+     - A change below the ladder takes a held entry's level only when the S+3
+       probe finds the entry. A change whose probe misses it reads the store
+       copy. Shown by reasoning only (review finding C3), and no test
+       reaches it.
+   * - K37
+     - A level lost by a deferred change and one lost by a held write in the
+       same cycle report one error.
+     - Only one of the two lost-level reports is kept. This was found by
+       reasoning and no test reaches it.
+   * - K38
+     - A deferred change whose key is better than the window when it is
+       applied is dropped.
+     - No level can live there by the placement rules, which no test checks.
