@@ -120,18 +120,19 @@ book is held back while it has a record waiting for a change that its slide
 delays or for a slide that may lose a level, while its slide waits for such
 changes before it starts to move levels, while a clear has cancelled its
 slide, while a side of it that emptied during a slide waits for the slide to
-end, while a spill of its side could fill the overflow store, and while a
-side of it moves levels together with another side. Every book is held back
-while the buffers that the scheduler keeps for delayed changes and waiting
-records could be filled by the events already started. A held-back book's beats wait in a hold buffer of 8 beats
-shared by all books, and events of other books keep starting. Once a beat of
-a book waits there, every later beat of that book waits behind it, so the
-events of each book start in the order of their beats. The oldest held beat of a book that
-may start again is started ahead of the input. The sequence check, stale
-flag, epoch and clear wait are applied to a held beat when it starts. A beat
-at the head of the input that can neither start nor enter the full hold
-buffer stops the input, and ``s_axis_tready`` falls by the rule above. While
-no beat is held and no book is held back, the rule above applies unchanged.
+end, while a spill of its side could fill the overflow store, and while a side
+of it moves levels together with another side. Every book is held back while
+the buffers that the scheduler keeps for delayed changes and waiting records
+could be filled by the events already started. A held-back book's beats wait
+in a hold buffer of 8 beats shared by all books, and events of other books
+keep starting. Once a beat of a book waits there, every later beat of that
+book waits behind it, so the events of each book start in the order of their
+beats. The oldest held beat of a book that may start again is started ahead of
+the input. The sequence check, stale flag, epoch and clear wait are applied to
+a held beat when it starts. A beat at the head of the input that can neither
+start nor enter the full hold buffer stops the input, and ``s_axis_tready``
+falls by the rule above. While no beat is held and no book is held back, the
+rule above applies unchanged.
 
 Output Records
 ==============
