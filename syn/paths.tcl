@@ -64,6 +64,30 @@ proc report_group {name from to} {
   puts [format "group %s %.1f %s %s" $name $slack $start $end]
 }
 
+# Flop-to-flop endpoints under the margin kept for wires, worst first
+set margin     250.0
+set list_limit 40
+
+proc report_margin {from to margin limit} {
+  if {[llength $from] == 0 || [llength $to] == 0} {
+    puts "margin flop_to_flop 0 limit $limit"
+    return
+  }
+  set found [find_timing_paths -from $from -to $to -path_delay max -sort_by_slack \
+    -slack_max $margin -group_path_count $limit -endpoint_path_count 1]
+  set rows {}
+  foreach path $found {
+    lappend rows [list [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+  set rows [lsort -real -index 0 $rows]
+  puts "margin flop_to_flop [llength $rows] limit $limit"
+  foreach row $rows {
+    puts [format "under %.1f %s %s" {*}$row]
+  }
+}
+
 set inputs  [all_inputs -no_clocks]
 set outputs [all_outputs]
 
@@ -72,4 +96,5 @@ report_group input_to_flop  $inputs      $flop_data_pins
 report_group flop_to_output $flop_cells  $outputs
 report_group into_macro     [concat $flop_cells $inputs] $macro_input_pins
 report_group out_of_macro   $macro_cells [concat $flop_data_pins $outputs]
+report_margin $flop_cells $flop_data_pins $margin $list_limit
 puts "paths done"

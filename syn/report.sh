@@ -64,6 +64,14 @@ for name in flop_to_flop input_to_flop flop_to_output into_macro out_of_macro; d
     fail "group $name missing or unparsed in $paths_log"
 done
 
+# Flop-to-flop endpoints under the wire margin, as many as the report lists
+margin=$(grep -E '^margin flop_to_flop [0-9]+ limit [0-9]+$' "$paths_log") ||
+  fail "flop-to-flop margin list missing or unparsed in $paths_log"
+read -r _ _ under_count under_limit <<< "$margin"
+under=$(grep -E '^under -?[0-9]+\.[0-9] [^ ]+ [^ ]+$' "$paths_log" || true)
+[[ $(grep -c . <<< "$under") -eq $under_count ]] ||
+  fail "flop-to-flop margin list does not hold $under_count paths in $paths_log"
+
 # -----------------------------------------------------------------------------
 # Summary
 # -----------------------------------------------------------------------------
@@ -75,3 +83,11 @@ printf '%-20s %s\n' \
   "worst path start"  "$start" \
   "worst path end"    "$end"
 awk '{ printf "%-20s %s ps, %s to %s\n", $2, $3, $4, $5 }' <<< "$groups" | sed 's/ none ps, *to *$/ no path/'
+if ((under_count == 0)); then
+  echo "flop_to_flop under margin: none"
+else
+  suffix=""
+  ((under_count < under_limit)) || suffix=" (list cut at $under_limit)"
+  echo "flop_to_flop under margin: $under_count endpoints$suffix"
+  awk '{ printf "  %s ps, %s to %s\n", $2, $3, $4 }' <<< "$under"
+fi
