@@ -114,10 +114,22 @@ module sdw_deep
   leaf_addr_t                    leaf_waddr;
   leaf_bits_t                    leaf_wdata;
 
-  assign bank_waddr = {level_waddr[LevelAddrW-1:SlotW], level_waddr[SlotW-1:1]};
+  // Write registers
+  logic                          last_valid_q;
+  leaf_addr_t                    last_leaf_addr_q;
+  leaf_bits_t                    last_leaf_data_q;
+  level_addr_t                   last_level_addr_q;
+  store_level_t                  last_level_data_q;
+  logic                          prior_valid_q;
+  leaf_addr_t                    prior_leaf_addr_q;
+  leaf_bits_t                    prior_leaf_data_q;
+  level_addr_t                   prior_level_addr_q;
+  store_level_t                  prior_level_data_q;
+
+  assign bank_waddr = {last_level_addr_q[LevelAddrW-1:SlotW], last_level_addr_q[SlotW-1:1]};
 
   for (genvar bank = 0; bank < LevelBanks; bank++) begin : g_level
-    assign bank_we[bank] = level_we && (level_waddr[0] == bank[0]);
+    assign bank_we[bank] = last_valid_q && (last_level_addr_q[0] == bank[0]);
 
     sdw_ram_1r1w #(
         .DEPTH(NumBookSides * WindowKeys / LevelBanks),
@@ -129,7 +141,7 @@ module sdw_deep
         .rdata(bank_rdata[bank]),
         .we   (bank_we[bank]),
         .waddr(bank_waddr),
-        .wdata(level_wdata)
+        .wdata(last_level_data_q)
     );
   end
 
@@ -142,9 +154,9 @@ module sdw_deep
       .re   (leaf0_re),
       .raddr(leaf0_raddr),
       .rdata(leaf0_rdata),
-      .we   (leaf_we),
-      .waddr(leaf_waddr),
-      .wdata(leaf_wdata)
+      .we   (last_valid_q),
+      .waddr(last_leaf_addr_q),
+      .wdata(last_leaf_data_q)
   );
 
   sdw_ram_1r1w #(
@@ -155,25 +167,25 @@ module sdw_deep
       .re   (leaf1_re),
       .raddr(leaf1_raddr),
       .rdata(leaf1_rdata),
-      .we   (leaf_we),
-      .waddr(leaf_waddr),
-      .wdata(leaf_wdata)
+      .we   (last_valid_q),
+      .waddr(last_leaf_addr_q),
+      .wdata(last_leaf_data_q)
   );
 
   // ---------------------------------------------------------------------------
-  // Last write, for forwarding
+  // Write registers and forwarding
   // ---------------------------------------------------------------------------
-  logic         last_valid_q;
-  leaf_addr_t   last_leaf_addr_q;
-  leaf_bits_t   last_leaf_data_q;
-  level_addr_t  last_level_addr_q;
-  store_level_t last_level_data_q;
-
+  // The RAMs are written from the last write register, one cycle after the
+  // update, so the update logic does not drive the 1,024 write pins of the
+  // level store. A read therefore misses the last two writes, and both are
+  // forwarded from these registers, the newer first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_valid_q <= 1'b0;
+      last_valid_q  <= 1'b0;
+      prior_valid_q <= 1'b0;
     end else begin
-      last_valid_q <= level_we;
+      last_valid_q  <= level_we;
+      prior_valid_q <= last_valid_q;
     end
   end
 
@@ -183,6 +195,12 @@ module sdw_deep
       last_leaf_data_q  <= leaf_wdata;
       last_level_addr_q <= level_waddr;
       last_level_data_q <= level_wdata;
+    end
+    if (last_valid_q) begin
+      prior_leaf_addr_q  <= last_leaf_addr_q;
+      prior_leaf_data_q  <= last_leaf_data_q;
+      prior_level_addr_q <= last_level_addr_q;
+      prior_level_data_q <= last_level_data_q;
     end
   end
 
@@ -234,6 +252,8 @@ module sdw_deep
   level_change_t b_change_s5;
   logic          b_store_s5;
   store_level_t  b_ladder_s5;
+  leaf_addr_t    b_leaf_addr_s5;
+  leaf_bits_t    b_leaf_s5;
   leaf_bits_t    b_leaf_s6;
 
   logic          b_valid_s6;
@@ -241,6 +261,17 @@ module sdw_deep
   level_change_t b_change_s6;
   logic          b_store_s6;
   store_level_t  b_ladder_s6;
+
+  assign b_leaf_addr_s5 = {b_side_s5, b_change_s5.key[SlotW-1:LeafBitW]};
+  assign b_leaf_s5 = forward_leaf(
+      b_leaf_addr_s5,
+      forward_leaf(
+          b_leaf_addr_s5, leaf1_rdata, prior_valid_q, prior_leaf_addr_q, prior_leaf_data_q
+      ),
+      last_valid_q,
+      last_leaf_addr_q,
+      last_leaf_data_q
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -260,19 +291,11 @@ module sdw_deep
       b_ladder_s5 <= '{qty: sched_deep_b_qty_s4, count: sched_deep_b_count_s4};
     end
     if (b_valid_s5) begin
-      b_side_s6 <= b_side_s5;
+      b_side_s6   <= b_side_s5;
       b_change_s6 <= b_change_s5;
-      b_store_s6 <= b_store_s5;
+      b_store_s6  <= b_store_s5;
       b_ladder_s6 <= b_ladder_s5;
-      b_leaf_s6 <= forward_leaf(
-          {
-            b_side_s5, b_change_s5.key[SlotW-1:LeafBitW]
-          },
-          leaf1_rdata,
-          last_valid_q,
-          last_leaf_addr_q,
-          last_leaf_data_q
-      );
+      b_leaf_s6   <= b_leaf_s5;
     end
   end
 
@@ -282,6 +305,27 @@ module sdw_deep
   logic       find_leaf_read_f1;
   leaf_addr_t find_leaf_addr0_f1;
   leaf_addr_t find_leaf_addr1_f1;
+  leaf_addr_t find_leaf_addr0_f2;
+  leaf_addr_t find_leaf_addr1_f2;
+  leaf_bits_t find_leaf_data0_f2;
+  leaf_bits_t find_leaf_data1_f2;
+
+  // A search sees the writes made up to its scan cycle. The write of that
+  // cycle reaches the RAMs only after the leaf read, so it is taken from the
+  // prior write register.
+  always_ff @(posedge clk) begin
+    if (find_leaf_read_f1) begin
+      find_leaf_addr0_f2 <= find_leaf_addr0_f1;
+      find_leaf_addr1_f2 <= find_leaf_addr1_f1;
+    end
+  end
+
+  assign find_leaf_data0_f2 = forward_leaf(
+      find_leaf_addr0_f2, leaf0_rdata, prior_valid_q, prior_leaf_addr_q, prior_leaf_data_q
+  );
+  assign find_leaf_data1_f2 = forward_leaf(
+      find_leaf_addr1_f2, leaf1_rdata, prior_valid_q, prior_leaf_addr_q, prior_leaf_data_q
+  );
 
   sdw_deep_find #(
       .TagW(TagW)
@@ -302,8 +346,8 @@ module sdw_deep
       .find_leaf_read_f1      (find_leaf_read_f1),
       .find_leaf_addr0_f1     (find_leaf_addr0_f1),
       .find_leaf_addr1_f1     (find_leaf_addr1_f1),
-      .leaf_find_data0_f2     (leaf0_rdata),
-      .leaf_find_data1_f2     (leaf1_rdata),
+      .leaf_find_data0_f2     (find_leaf_data0_f2),
+      .leaf_find_data1_f2     (find_leaf_data1_f2),
       .find_sched_valid_f3    (deep_sched_find_valid_f3),
       .find_sched_tag_f3      (deep_sched_find_tag_f3),
       .find_sched_num_f3      (deep_sched_find_num_f3),
@@ -361,6 +405,7 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   logic         read_forward_r1;
   level_addr_t  read_addr_r1;
+  store_level_t read_stored_r1;
   store_level_t read_level_r1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -381,16 +426,21 @@ module sdw_deep
 
   assign read_addr_r1 = {deep_sched_read_side_r1, deep_sched_read_key_r1[SlotW-1:0]};
 
+  // The write made before the read cycle is always taken, and the write of
+  // the read cycle only when asked for
+  assign read_stored_r1 = forward_level(
+      read_addr_r1,
+      bank_rdata[deep_sched_read_key_r1[0]],
+      prior_valid_q,
+      prior_level_addr_q,
+      prior_level_data_q
+  );
+
   always_comb begin
-    read_level_r1 = bank_rdata[deep_sched_read_key_r1[0]];
+    read_level_r1 = read_stored_r1;
     if (read_forward_r1) begin
-      read_level_r1 = forward_level(
-        read_addr_r1,
-        bank_rdata[deep_sched_read_key_r1[0]],
-        last_valid_q,
-        last_level_addr_q,
-        last_level_data_q
-      );
+      read_level_r1 = forward_level(read_addr_r1, read_stored_r1, last_valid_q, last_level_addr_q,
+                                    last_level_data_q);
     end
   end
 
@@ -435,13 +485,16 @@ module sdw_deep
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  leaf_addr_t  a_leaf_addr_s5;
-  level_addr_t a_level_addr_s5;
-  update_t     a_update_s5;
-  leaf_addr_t  b_leaf_addr_s6;
-  level_addr_t b_level_addr_s6;
-  update_t     b_update_s6;
-  logic        a_write_s5;
+  leaf_addr_t   a_leaf_addr_s5;
+  level_addr_t  a_level_addr_s5;
+  leaf_bits_t   a_leaf_s5;
+  store_level_t a_stored_s5;
+  update_t      a_update_s5;
+  leaf_addr_t   b_leaf_addr_s6;
+  level_addr_t  b_level_addr_s6;
+  store_level_t b_stored_s6;
+  update_t      b_update_s6;
+  logic         a_write_s5;
 
   assign a_leaf_addr_s5 = {a_side_s5, a_change_s5.key[SlotW-1:LeafBitW]};
   assign a_level_addr_s5 = {a_side_s5, a_change_s5.key[SlotW-1:0]};
@@ -449,35 +502,60 @@ module sdw_deep
   assign b_level_addr_s6 = {b_side_s6, b_change_s6.key[SlotW-1:0]};
   assign a_write_s5 = a_valid_s5 && !a_clear_s5;
 
-  assign a_update_s5 = level_update(
+  // Stored values with both pending writes applied
+  assign a_leaf_s5 = forward_leaf(
+      a_leaf_addr_s5,
       forward_leaf(
-          a_leaf_addr_s5, leaf0_rdata, last_valid_q, last_leaf_addr_q, last_leaf_data_q
+          a_leaf_addr_s5, leaf0_rdata, prior_valid_q, prior_leaf_addr_q, prior_leaf_data_q
       ),
-      summary_q[a_side_s5][a_change_s5.key[SlotW-1:LeafBitW]],
+      last_valid_q,
+      last_leaf_addr_q,
+      last_leaf_data_q
+  );
+  assign a_stored_s5 = forward_level(
+      a_level_addr_s5,
       forward_level(
           a_level_addr_s5,
           bank_rdata[a_change_s5.key[0]],
-          last_valid_q,
-          last_level_addr_q,
-          last_level_data_q
+          prior_valid_q,
+          prior_level_addr_q,
+          prior_level_data_q
       ),
+      last_valid_q,
+      last_level_addr_q,
+      last_level_data_q
+  );
+  assign b_stored_s6 = forward_level(
+      b_level_addr_s6,
+      forward_level(
+          b_level_addr_s6,
+          bank_rdata[b_change_s6.key[0]],
+          prior_valid_q,
+          prior_level_addr_q,
+          prior_level_data_q
+      ),
+      last_valid_q,
+      last_level_addr_q,
+      last_level_data_q
+  );
+
+  assign a_update_s5 = level_update(
+      a_leaf_s5,
+      summary_q[a_side_s5][a_change_s5.key[SlotW-1:LeafBitW]],
+      a_stored_s5,
       a_change_s5,
       a_store_s5,
       a_ladder_s5
   );
 
+  // The slot B leaf word was read in S+4 and already holds the writes up to
+  // S+4, so only the write of S+5 is forwarded here
   assign b_update_s6 = level_update(
       forward_leaf(
           b_leaf_addr_s6, b_leaf_s6, last_valid_q, last_leaf_addr_q, last_leaf_data_q
       ),
       summary_q[b_side_s6][b_change_s6.key[SlotW-1:LeafBitW]],
-      forward_level(
-          b_level_addr_s6,
-          bank_rdata[b_change_s6.key[0]],
-          last_valid_q,
-          last_level_addr_q,
-          last_level_data_q
-      ),
+      b_stored_s6,
       b_change_s6,
       b_store_s6,
       b_ladder_s6

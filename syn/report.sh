@@ -67,7 +67,7 @@ done
 # Flop-to-flop endpoints under the wire margin, as many as the report lists
 margin=$(grep -E '^margin flop_to_flop [0-9]+ limit [0-9]+$' "$paths_log") ||
   fail "flop-to-flop margin list missing or unparsed in $paths_log"
-read -r _ _ under_count under_limit <<< "$margin"
+read -r _ _ under_count _ under_limit <<< "$margin"
 under=$(grep -E '^under -?[0-9]+\.[0-9] [^ ]+ [^ ]+$' "$paths_log" || true)
 [[ $(grep -c . <<< "$under") -eq $under_count ]] ||
   fail "flop-to-flop margin list does not hold $under_count paths in $paths_log"
