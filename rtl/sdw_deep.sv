@@ -115,6 +115,10 @@ module sdw_deep
   leaf_bits_t                    leaf_wdata;
 
   // Write registers
+  leaf_addr_t                    ram_leaf_addr_q;
+  leaf_bits_t                    ram_leaf_data_q;
+  level_addr_t                   ram_level_addr_q;
+  store_level_t                  ram_level_data_q;
   logic                          last_valid_q;
   leaf_addr_t                    last_leaf_addr_q;
   leaf_bits_t                    last_leaf_data_q;
@@ -126,10 +130,10 @@ module sdw_deep
   level_addr_t                   prior_level_addr_q;
   store_level_t                  prior_level_data_q;
 
-  assign bank_waddr = {last_level_addr_q[LevelAddrW-1:SlotW], last_level_addr_q[SlotW-1:1]};
+  assign bank_waddr = {ram_level_addr_q[LevelAddrW-1:SlotW], ram_level_addr_q[SlotW-1:1]};
 
   for (genvar bank = 0; bank < LevelBanks; bank++) begin : g_level
-    assign bank_we[bank] = last_valid_q && (last_level_addr_q[0] == bank[0]);
+    assign bank_we[bank] = last_valid_q && (ram_level_addr_q[0] == bank[0]);
 
     sdw_ram_1r1w #(
         .DEPTH(NumBookSides * WindowKeys / LevelBanks),
@@ -141,7 +145,7 @@ module sdw_deep
         .rdata(bank_rdata[bank]),
         .we   (bank_we[bank]),
         .waddr(bank_waddr),
-        .wdata(last_level_data_q)
+        .wdata(ram_level_data_q)
     );
   end
 
@@ -155,8 +159,8 @@ module sdw_deep
       .raddr(leaf0_raddr),
       .rdata(leaf0_rdata),
       .we   (last_valid_q),
-      .waddr(last_leaf_addr_q),
-      .wdata(last_leaf_data_q)
+      .waddr(ram_leaf_addr_q),
+      .wdata(ram_leaf_data_q)
   );
 
   sdw_ram_1r1w #(
@@ -168,17 +172,17 @@ module sdw_deep
       .raddr(leaf1_raddr),
       .rdata(leaf1_rdata),
       .we   (last_valid_q),
-      .waddr(last_leaf_addr_q),
-      .wdata(last_leaf_data_q)
+      .waddr(ram_leaf_addr_q),
+      .wdata(ram_leaf_data_q)
   );
 
   // ---------------------------------------------------------------------------
   // Write registers and forwarding
   // ---------------------------------------------------------------------------
-  // The RAMs are written from the last write register, one cycle after the
-  // update, so the update logic does not drive the 1,024 write pins of the
-  // level store. A read therefore misses the last two writes, and both are
-  // forwarded from these registers, the newer first.
+  // The RAMs are written from a register one cycle after the update, so the
+  // update logic does not drive the 1,024 write pins of the level store. A
+  // read therefore misses the last two writes, and both are forwarded from
+  // the last and prior registers, the newer first.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_valid_q  <= 1'b0;
@@ -187,6 +191,16 @@ module sdw_deep
       last_valid_q  <= level_we;
       prior_valid_q <= last_valid_q;
     end
+  end
+
+  // The RAM copy loads in every cycle, unlike the last write register, so
+  // that synthesis does not merge the two and hang the forwarding logic on
+  // the macro pins.
+  always_ff @(posedge clk) begin
+    ram_leaf_addr_q  <= leaf_waddr;
+    ram_leaf_data_q  <= leaf_wdata;
+    ram_level_addr_q <= level_waddr;
+    ram_level_data_q <= level_wdata;
   end
 
   always_ff @(posedge clk) begin
