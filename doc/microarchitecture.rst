@@ -92,7 +92,10 @@ can read two words in one cycle, and the summary bitmap is in flops. A change
 that the ladder applied is written without a read. A change below the ladder
 is read in *S* + 4 (the second change of a modify in *S* + 5) and written back
 with forwarding of the writes in flight. Every write goes to the bank of its
-key, and at most one write is made per cycle.
+key, and at most one write is made per cycle. The level store and leaf RAMs
+are written one cycle after the update, from a register copy that drives only
+the macro pins, because the write data and address nets fan out to over a
+thousand tile pins. A read forwards the two writes that it misses that way.
 
 An event reads at most one bank per cycle. The bank it leaves serves one read
 of a refill, a slide or a snapshot step in the same cycle. Each refill context
