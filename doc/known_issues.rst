@@ -63,30 +63,30 @@ reasoning or by a probe. Each line gives the reason.
        record was delayed.
    * - K4
      - ``make synth`` of the whole block has not completed, so no timing
-       figure for the whole block exists.
-     - A flat run needed over 10 GB. A hierarchical run
-       (``SYNTH_HIERARCHICAL=1``) of the design before anchor sliding was
-       stopped after 2 h 12 min, with 26 of its 28 modules through abc,
-       because the machine ran out of memory while other builds ran. A third
-       hierarchical run, of the design with anchor sliding, was stopped after
-       65 minutes in technology mapping for the same reason. Units were
+       figure for the whole block exists, and the scheduler has never been
+       synthesized.
+     - A flat run needed over 10 GB. Three hierarchical runs
+       (``SYNTH_HIERARCHICAL=1``) were stopped for lack of memory while other
+       builds ran: after 2 h 12 min with 26 of 28 modules through abc, after
+       65 minutes in technology mapping, and, of the design with events
+       flowing during slides, after 14 minutes in the FSM pass. Units were
        synthesized alone with the same configuration (``make synth TOP=...``,
-       slow corner): egress +479 ps, regs +181 ps and ordtab +478 ps once nets
-       driving the RAM macros were buffered; ingress with its hold buffer +130
-       ps overall and +1,686 ps from flop to flop, its worst path running from
-       port to port. The overflow store (339,687 cells, 24,486 flops) has
-       +885.5 ps from flop to flop and +532.8 ps overall. Its worst path
-       starts at its op port, which the scheduler drives through a mux without
-       a register, so in the block that path crosses both units and the
-       scheduler's share of it has not been timed. The ladder, since its pass
-       result was registered, was synthesized only with 2 of its 16 books:
-       +1,068 ps from flop to flop and +169 ps from the pass request ports,
-       which carry the 40% port delay in a unit run. The deep store missed by
-       1,531 ps in find-next before that scan was rewritten. Neither the deep
-       store with its two banks, the scheduler with its slide contexts, nor
-       the full-size ladder has been synthesized since. Path figures taken
-       before the path report kept the worst path over every path group have
-       not been rederived. Because the macros are black boxes, nets driving
+       slow corner). The full-size ladder (591,176 cells, 98,221 flops) has
+       +1,068.4 ps from flop to flop and +180.5 ps from its pass request port.
+       The deep store with two banks and registered RAM writes (119,408
+       cells, 4,152 flops, 1,056 macros) has +589.0 ps from flop to flop and
+       no flop-to-flop endpoint under 250 ps, but its find-next request takes
+       1,593 ps after the port, mostly in the subtraction of the anchor from
+       the start key, so the port figure is -114.8 ps with the unit run's
+       port delay. Egress has +479 ps, regs +181 ps and ordtab +478 ps once
+       nets driving the RAM macros were buffered, and ingress +1,686 ps from
+       flop to flop and +130 ps overall. The overflow store (339,687 cells,
+       24,486 flops) has +885.5 ps from flop to flop and +532.8 ps with the
+       scheduler's share of its op path taken as the port delay. That share
+       is untimed, and a register on the op would move the overflow result
+       from S+5 to S+6. Two runs of the scheduler alone stopped before
+       technology mapping, one killed for memory after 27 minutes and one
+       stopped at 8.1 GB. Because the macros are black boxes, nets driving
        macro pins are not buffered by synthesis, and ``syn/report.sh`` lists
        those paths apart from the flop-to-flop paths. ``make pnr`` does not
        exist yet.
