@@ -433,6 +433,12 @@ at ingress from the clear's S+3 until the side is free. Deferred changes of
 the book are dropped at the clear and their parked records are released as
 they stand.
 
+The slide checker (``slide_never_lost``) forgets the last top of both sides
+of a book at the end of its clear's S+4 and holds none until the side's next
+pass. A side whose slide the clear cancelled still shows its old anchor to
+the slide unit and loses the switch of that slide, so a top from before the
+clear would otherwise be checked against an anchor that no longer applies.
+
 A side that events empty while it slides keeps its anchor, because the
 engine and the side's held and deferred changes are placed against it. Its
 book is blocked at ingress, and the anchor is released once the side is free,

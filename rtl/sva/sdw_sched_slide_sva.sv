@@ -5,33 +5,34 @@
 module sdw_sched_slide_sva
   import sdw_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               cand_valid_s5,
-    input book_side_t                         cand_side_s5,
-    input side_top_t                          cand_top_s5,
-    input logic                               trigger_s6,
-    input logic                               slow_s6,
-    input logic                               merge_s6,
-    input logic                               again_s6,
-    input book_side_t                         side_s6,
-    input key_t                               target_s6,
-    input logic       [NumBookSides-1:0]      again_valid_q,
-    input key_t       [NumBookSides-1:0]      again_key_q,
-    input logic       [NumBookSides-1:0]      again_void_q,
-    input key_t       [NumBookSides-1:0]      plan_key_q,
-    input logic       [NumBookSides-1:0]      plan_void_q,
-    input logic       [NumBookSides-1:0]      unmoved,
-    input logic       [NumBookSides-1:0][1:0] owed_q,
-    input logic       [NumBookSides-1:0]      anchor_valid,
-    input key_t       [NumBookSides-1:0]      anchor_key,
-    input logic       [NumBookSides-1:0]      move_pending,
-    input logic                               switch_valid,
-    input book_side_t                         switch_side,
-    input key_t                               switch_key,
-    input logic                               move_switch_valid,
-    input book_side_t                         move_switch_side,
-    input key_t                               move_switch_key
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input ladder_result_t                         result_s4,
+    input logic                                   cand_valid_s5,
+    input book_side_t                             cand_side_s5,
+    input side_top_t                              cand_top_s5,
+    input logic                                   trigger_s6,
+    input logic                                   slow_s6,
+    input logic                                   merge_s6,
+    input logic                                   again_s6,
+    input book_side_t                             side_s6,
+    input key_t                                   target_s6,
+    input logic           [NumBookSides-1:0]      again_valid_q,
+    input key_t           [NumBookSides-1:0]      again_key_q,
+    input logic           [NumBookSides-1:0]      again_void_q,
+    input key_t           [NumBookSides-1:0]      plan_key_q,
+    input logic           [NumBookSides-1:0]      plan_void_q,
+    input logic           [NumBookSides-1:0]      unmoved,
+    input logic           [NumBookSides-1:0][1:0] owed_q,
+    input logic           [NumBookSides-1:0]      anchor_valid,
+    input key_t           [NumBookSides-1:0]      anchor_key,
+    input logic           [NumBookSides-1:0]      move_pending,
+    input logic                                   switch_valid,
+    input book_side_t                             switch_side,
+    input key_t                                   switch_key,
+    input logic                                   move_switch_valid,
+    input book_side_t                             move_switch_side,
+    input key_t                                   move_switch_key
 );
 
   // ---------------------------------------------------------------------------
@@ -49,13 +50,26 @@ module sdw_sched_slide_sva
   key_t      [NumBookSides-1:0] reference;
   key_t      [NumBookSides-1:0] distance;
   logic      [NumBookSides-1:0] top_held;
+  logic      [NumBookSides-1:0] cleared;
+
+  // A clear empties its book, so neither side has a top until its next pass.
+  // This matters for a side whose slide the clear cancelled. It still shows
+  // its old anchor here until the engine lets it go, and the switch of that
+  // slide is dropped, so the top from before the clear says nothing about it.
+  always_comb begin
+    cleared = '0;
+    if (result_s4.valid && (result_s4.kind == LadClear)) begin
+      cleared[book_side(result_s4.book, SideBid)] = 1'b1;
+      cleared[book_side(result_s4.book, SideAsk)] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       top_valid_q <= '0;
     end else begin
       for (int s = 0; s < NumBookSides; s++) begin
-        if (!anchor_valid[s]) begin
+        if (!anchor_valid[s] || cleared[s]) begin
           top_valid_q[s] <= 1'b0;
         end else if (cand_valid_s5 && (cand_side_s5 == book_side_t'(s))) begin
           top_valid_q[s] <= cand_top_s5.valid;
@@ -121,6 +135,7 @@ endmodule
 bind sdw_sched_slide sdw_sched_slide_sva u_sdw_sched_slide_sva (
     .clk              (clk),
     .rst_n            (rst_n),
+    .result_s4        (ladder_slide_result_s4),
     .cand_valid_s5    (cand_valid_s5),
     .cand_side_s5     (cand_side_s5),
     .cand_top_s5      (cand_top_s5),
