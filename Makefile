@@ -88,15 +88,18 @@ synth:
 # -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
+# JOBS cores in all, MUTANT_TEST_JOBS of them for each check (2 by default),
+# so JOBS / MUTANT_TEST_JOBS checks run at a time unless MUTANT_JOBS is set.
 .PHONY: mutants mutants-proofs
 
 mutants:
 	@echo "mutants: scripts/mutants_run.sh (copies and logs in $(BUILD)/mutants)"
 	@scripts/mutants_run.sh
 
-# Equivalence proofs of the waived mutants, outside CI because they are not
-# yet decided
+# Proofs of the two waived rows, outside CI because they are not decided
 mutants-proofs:
-	@echo "mutants: eqy proofs of M12 and M26 (logs in $(BUILD)/mutants)"
-	@scripts/mutants_run.sh --tests eqy:refill_tail_default M12
-	@scripts/mutants_run.sh --tests eqy:find_first_word M26
+	@echo "mutants: proofs of M12 and M26 (logs in $(BUILD)/mutants)"
+	@status=0; \
+	scripts/mutants_run.sh --tests sby:refill_tail_default M12 || status=1; \
+	scripts/mutants_run.sh --tests sby:find_first_word M26 || status=1; \
+	exit $$status

@@ -1,15 +1,20 @@
 #!/usr/bin/env bash
 # =============================================================================
-# mutants_run.sh : run every mutant against its catching test
+# mutants_run.sh : run every mutant against its catching check
 # =============================================================================
+
+# The braces make bash read the whole script before it runs any of it, so an
+# edit made during a long pass cannot change the pass.
+{
 set -uo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 table=$(realpath -m "${MUTANT_TABLE:-$root/dv/mutants/table.csv}")
 work=$(realpath -m "${MUTANT_BUILD:-$root/build/mutants}")
-cores=$(nproc)
-parallel=${MUTANT_PARALLEL:-$((cores > 2 ? cores * 3 / 4 : 1))}
-limit=${MUTANT_TIMEOUT:-2400}
+test_jobs=${MUTANT_TEST_JOBS:-2}
+cores=${JOBS:-$(nproc)}
+parallel=${MUTANT_JOBS:-$((cores / test_jobs > 0 ? cores / test_jobs : 1))}
+limit=${MUTANT_TIMEOUT:-1800}
 max_waivers=2
 record=0
 override=""
@@ -36,18 +41,35 @@ if [[ -n $override && $record -eq 1 ]]; then
 fi
 
 # Settings shared by the unmutated and the mutated runs
-export JOBS=${MUTANT_TEST_JOBS:-2}
+export JOBS=$test_jobs
 export TMPDIR=${TMPDIR:-/tmp}
-unset BUILD_DIR OVF_BUILD TESTS EXTRA_ARGS
+unset BUILD_DIR OVF_BUILD TESTS EXTRA_ARGS SEEDS OVF_SEEDS OVF_OPS EVENTS
 
-# Failure evidence in a simulation log. A wall-clock kill leaves none.
-evidence='%Error|%Fatal|Assertion failed|^FAIL|: FAIL|^ERROR|MISMATCH|watchdog|timeout|cycle limit|[^0-9][1-9][0-9]* failed'
+# Compiler cache for the simulator builds. Verilator flattens a testbench
+# into one model, so a mutated line rebuilds it, but the runtime library,
+# the testbench's C++ models and every generated file that the mutant leaves
+# unchanged come from the cache. Every copy lies under one base folder, so
+# their paths do not count, and generated headers are always new, so their
+# times are not checked.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
+  export CCACHE_BASEDIR=$work
+  export CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# Lines that show a check, an assertion or a testbench watchdog firing. A
+# crash, a run stopped by a wall-clock limit and a simulator error such as a
+# model that does not converge print none of them.
+evidence='Assertion failed|^%(Error|Fatal): [^ ]+\.s?vh?:[0-9]+:|(^|: )(ERROR|FAIL)\b|MISMATCH|watchdog|^[a-z]+: timeout$|: [0-9]+ passed, [1-9][0-9]* failed$'
+not_evidence="didn't converge"
 
 start_time=$SECONDS
 
 fail_early() {
   echo "mutants: $1"
-  echo "mutants: 0 killed, 0 equivalent, 0 survived, 1 not run"
+  echo "mutants: 0 killed, 0 equivalent, 0 survived, 1 error"
   exit 1
 }
 
@@ -57,25 +79,25 @@ git -C "$root" rev-parse --verify -q HEAD > /dev/null || fail_early "$root is no
 # -----------------------------------------------------------------------------
 # Table access
 # -----------------------------------------------------------------------------
-# One line per row: id, unit, in CI, waived, tests. Rows whose first test is
-# slow come first, so the longest runs start at once.
+# One line per row: id, unit, in CI, waived, checks. Rows whose check runs
+# longest come first.
 list_rows() {
   python3 - "$table" "$override" "${selected[@]}" << 'EOF'
 import csv, sys
 override = sys.argv[2].split()
 wanted = set(sys.argv[3:])
-weight = {"top": 0, "ladder": 1, "eqy": 2, "levelpipe": 3}
+weight = {"top": 0, "eqy": 1, "sby": 1, "ladder": 2, "levelpipe": 3, "snap": 4, "regs": 5}
 rows = []
 with open(sys.argv[1], newline="") as handle:
     for row in csv.DictReader(handle):
         if wanted and row["id"] not in wanted:
             continue
-        tests = override or row["tests"].split()
-        first = tests[0].split(":")[0] if tests else ""
+        checks = override or row["tests"].split()
+        first = checks[0].split(":")[0] if checks else ""
         in_ci = "yes" if row["in_ci"].strip().lower().startswith("yes") else "no"
         waived = "waived" if row["waiver"].strip() else "-"
         rows.append((weight.get(first, 9), row["id"], row["unit"], in_ci, waived,
-                     ",".join(tests) or "none"))
+                     ",".join(checks) or "none"))
 missing = wanted - {r[1] for r in rows}
 for name in sorted(missing):
     print(f"mutants: no row {name}", file=sys.stderr)
@@ -164,7 +186,7 @@ for row in rows:
         continue
     first = row["tests"].split()[0].replace(":", "-")
     state = pathlib.Path(baseline, first + ".result")
-    if state.exists() and state.read_text().strip() in ("pass", "proved"):
+    if state.exists() and state.read_text().startswith(("pass", "proved")):
         row["in_ci"] = "yes"
     elif state.exists():
         row["in_ci"] = f"no, {first} fails unmutated"
@@ -176,19 +198,21 @@ EOF
 }
 
 # -----------------------------------------------------------------------------
-# Tests
+# Copies
 # -----------------------------------------------------------------------------
-# A test is a unit name (dv/unit/<name>/run.sh), top:<test> or
-# top:<test>:<events> for one top-level test with its event count cut, or
-# eqy:<name> for the proof dv/formal/eqy/<name>.eqy of the mutant against
-# the unmutated design.
-#
 # Copies come from the committed tree, because the work tree can hold edits
 # in progress.
 make_copy() {
   rm -rf "$1"
   mkdir -p "$1"
   git -C "$root" archive HEAD rtl dv scripts | tar -x -C "$1"
+}
+
+test_name() {
+  case $1 in
+    top:*) echo top ;;
+    *) echo "$1" ;;
+  esac
 }
 
 test_script() {
@@ -205,12 +229,13 @@ test_folder() {
   esac
 }
 
-# The copy is fresh, so an executable in the object folder means the build
-# passed, whatever the test names its binary
-test_built() {
-  [[ -n $(find "$1/$(test_folder "$2")/obj" -maxdepth 1 -type f -perm -u+x 2> /dev/null |
-    head -n 1) ]]
-}
+# -----------------------------------------------------------------------------
+# Checks
+# -----------------------------------------------------------------------------
+# A check is a unit test (<unit>, dv/unit/<unit>/run.sh), one top-level test
+# (top:<test> or top:<test>:<events>), or a proof of the mutated design
+# against the unmutated one (eqy:<name> for dv/formal/eqy/<name>.eqy, sby:<name>
+# for dv/formal/sby/<name>.sby).
 
 # Simulation logs, without the build logs
 test_logs() {
@@ -220,16 +245,16 @@ test_logs() {
       local name=${spec#top:}
       echo "$copy/build/tb/logs/${name%%:*}.log"
       ;;
-    *) find "$copy/$(test_folder "$spec")" -name '*.log' ! -name 'build.log' 2> /dev/null ;;
+    *) find "$copy/$(test_folder "$spec")" -name '*.log' ! -name '*build.log' 2> /dev/null ;;
   esac
 }
 
-# Prints one of: pass, killed, build-error, time-out, no-verdict; the
-# reason follows on the same line.
+# Prints pass, killed or error, with the reason on the same line
 run_simulation() {
   local spec=$1 copy=$2 log=$3 status=0
-  local script top_test="" top_events=""
+  local script name top_test="" top_events="" summary failed hit
   script=$(test_script "$spec")
+  name=$(test_name "$spec")
   if [[ $spec == top:* ]]; then
     top_test=${spec#top:}
     if [[ $top_test == *:* ]]; then
@@ -238,9 +263,10 @@ run_simulation() {
     fi
   fi
   if [[ ! -f $copy/$script ]]; then
-    echo "no-verdict $script is missing"
+    echo "error, $script is missing"
     return
   fi
+  touch "$copy/.started"
   (
     cd "$copy" || exit 1
     if [[ -n $top_test ]]; then
@@ -250,25 +276,37 @@ run_simulation() {
     timeout -k 30 "$limit" bash "$script" < /dev/null > "$log" 2>&1
   ) || status=$?
   if [[ $status -eq 124 || $status -eq 137 ]]; then
-    echo "time-out after $limit s"
+    echo "error, stopped at the wall-clock limit of $limit s"
     return
   fi
-  if ! test_built "$copy" "$spec"; then
-    echo "build-error $(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$spec")"/build.log \
-      "$copy/$(test_folder "$spec")"/logs/build.log "$log" 2> /dev/null | head -n 1 | cut -c1-160)"
+
+  # A fresh executable in the object folder means the build passed
+  if [[ -z $(find "$copy/$(test_folder "$spec")/obj" -maxdepth 1 -type f -perm -u+x \
+    -newer "$copy/.started" 2> /dev/null | head -n 1) ]]; then
+    hit=$(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$spec")"/*build.log \
+      "$copy/$(test_folder "$spec")"/logs/build.log "$log" 2> /dev/null | head -n 1 | cut -c1-160)
+    echo "error, build failed: ${hit:-no message}"
     return
   fi
-  if [[ $status -eq 0 ]]; then
+
+  summary=$(grep -E "^$name: [0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
+  if [[ -z $summary ]]; then
+    echo "error, no summary line (exit $status)"
+    return
+  fi
+  failed=${summary##*passed, }
+  failed=${failed%% failed}
+  if [[ $status -eq 0 && $failed -eq 0 ]]; then
     echo "pass"
     return
   fi
-  local hit
   hit=$(test_logs "$copy" "$spec" | tr '\n' '\0' |
-    xargs -0 -r grep -h -m1 -E "$evidence" 2> /dev/null | head -n 1 | cut -c1-160)
+    xargs -0 -r grep -h -E "$evidence" 2> /dev/null | grep -v "$not_evidence" |
+    head -n 1 | cut -c1-160)
   if [[ -n $hit ]]; then
-    echo "killed $hit"
+    echo "killed, $hit"
   else
-    echo "no-verdict exit $status with no failure message"
+    echo "error, $summary (exit $status) with no failed check, assertion or watchdog in its logs"
   fi
 }
 
@@ -276,37 +314,45 @@ run_simulation() {
 # mutated copy as gate. Prints proved, differs or undecided with the reason.
 run_proof() {
   local spec=$1 gold=$2 gate=$3 log=$4 status=0
-  local name=${spec#eqy:}
-  local folder=$gate.eqy
-  local config=dv/formal/eqy/$name.eqy
+  local tool=${spec%%:*} name=${spec#*:}
+  local folder=$gate.$tool config
+  config=dv/formal/$tool/$name.$tool
   if [[ ! -f $gold/$config ]]; then
-    echo "undecided $config is missing"
+    echo "undecided, $config is missing"
     return
   fi
-  if ! command -v eqy > /dev/null; then
-    echo "undecided eqy is not installed"
+  if ! command -v "$tool" > /dev/null; then
+    echo "undecided, $tool is not installed"
     return
   fi
   rm -rf "$folder"
   mkdir -p "$folder"
   ln -s "$gold" "$folder/gold"
   ln -s "$gate" "$folder/gate"
-  (cd "$folder" && timeout -k 30 "$limit" eqy -j "$JOBS" -f -d proof "gold/$config" \
+  (cd "$folder" && timeout -k 30 "$limit" "$tool" -f -d proof "gold/$config" \
     < /dev/null > "$log" 2>&1) || status=$?
   if [[ $status -eq 124 || $status -eq 137 ]]; then
-    echo "undecided, time-out after $limit s"
-  elif [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
-    echo "proved $(grep -c 'Proved equivalence of partition' "$log") partitions"
-  elif grep -q 'partitions not equivalent' "$log"; then
-    echo "differs $(grep -m1 'partitions not equivalent' "$log" | sed 's/.*partition //' | cut -c1-120)"
+    echo "undecided, stopped at the wall-clock limit of $limit s"
+  elif [[ $tool == eqy && $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
+    echo "proved, $(grep -c 'Proved equivalence of partition' "$log") partitions"
+  elif [[ $tool == eqy ]] && grep -q 'partitions not equivalent' "$log"; then
+    echo "differs, $(grep -m1 'partitions not equivalent' "$log" | cut -c1-120)"
+  elif [[ $tool == sby && $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
+    if grep -qE '^mode +bmc' "$gold/$config"; then
+      echo "proved, bounded to depth $(awk '$1 == "depth" {print $2}' "$gold/$config")"
+    else
+      echo "proved, unbounded"
+    fi
+  elif [[ $tool == sby ]] && grep -q 'DONE (FAIL' "$log"; then
+    echo "differs, $(grep -m1 -E 'Assert failed|failed assertion' "$log" | cut -c1-120)"
   else
-    echo "undecided, eqy exit $status $(grep -m1 -E 'ERROR|unknown|timeout' "$log" | cut -c1-120)"
+    echo "undecided, $tool exit $status $(grep -m1 -E 'ERROR|UNKNOWN|timeout' "$log" | cut -c1-120)"
   fi
 }
 
-run_test() {
+run_check() {
   case $1 in
-    eqy:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
+    eqy:* | sby:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
     *) run_simulation "$@" ;;
   esac
 }
@@ -314,140 +360,161 @@ run_test() {
 # -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
-# Each unmutated run has a copy of its own, so top-level runs of different
-# tests never share a build folder.
+# Each unmutated check has a copy of its own, so checks that share a build
+# folder never meet.
 baseline_job() {
-  local spec=$1 tag=${1//:/-}
-  local state=$work/baseline/$tag.result verdict
-  if [[ $spec == eqy:* ]]; then
-    # The gold design against itself must prove
+  local spec=$1 tag=${1//:/-} began=$SECONDS verdict state
+  state=$work/baseline/$tag.result
+  if [[ $spec == eqy:* || $spec == sby:* ]]; then
+    # The unmutated design must prove equal to itself
     verdict=$(run_proof "$spec" "$work/baseline/copy" "$work/baseline/$tag.copy" \
       "$work/baseline/$tag.log")
-    case $verdict in
-      proved*) echo proved > "$state.tmp" ;;
-      *) echo "fails, $verdict" > "$state.tmp" ;;
-    esac
   else
     verdict=$(run_simulation "$spec" "$work/baseline/$tag.copy" "$work/baseline/$tag.log")
-    if [[ $verdict == pass ]]; then
-      echo pass > "$state.tmp"
-    else
-      echo "fails, $verdict" > "$state.tmp"
-    fi
   fi
+  case $verdict in
+    pass | proved*) ;;
+    *) verdict="fails, $verdict" ;;
+  esac
+  echo "$verdict in $((SECONDS - began)) s" > "$state.tmp"
   mv "$state.tmp" "$state"
 }
 
-baseline_passes() {
+baseline_state() {
   local state=$work/baseline/${1//:/-}.result
-  while [[ ! -f $state ]]; do sleep 5; done
-  [[ $(cat "$state") == pass || $(cat "$state") == proved ]]
+  if [[ ! -f $state ]]; then
+    echo waiting
+  elif [[ $(cat "$state") == pass* || $(cat "$state") == proved* ]]; then
+    echo pass
+  else
+    echo fails
+  fi
 }
 
-# Runs the catching tests in order and stops at the first kill
+# Runs the catching checks in order and stops at the first kill
 mutant_job() {
-  local mutant=$1 tests=$2 copy=$work/$mutant
-  local outcome="" passed="" skipped="" verdict spec number
+  local mutant=$1 checks=$2 copy=$work/$mutant began=$SECONDS
+  local outcome="" passed="" verdict spec number when
+  when=$(date -u '+%Y-%m-%d %H:%M UTC')
   make_copy "$copy"
   if ! number=$(apply_row "$mutant" "$copy"); then
-    printf '%s\tnot run, %s\n' "-" "$number" > "$work/$mutant.result"
+    printf '%s\t%s\n' "-" "error, not applied: $number" > "$work/$mutant.result"
     return
   fi
-  for spec in ${tests//,/ }; do
-    verdict=$(run_test "$spec" "$copy" "$work/$mutant.${spec//:/-}.log")
-    if ! baseline_passes "$spec"; then
-      skipped="$skipped, $spec not counted as it fails unmutated"
-      continue
-    fi
+  for spec in ${checks//,/ }; do
+    verdict=$(run_check "$spec" "$copy" "$work/$mutant.${spec//:/-}.log")
     case $verdict in
       killed*)
         outcome="killed by $spec${verdict#killed}"
         break
         ;;
       proved*)
-        outcome="equivalent, proved by $spec (${verdict#proved })"
+        outcome="equivalent, $spec ${verdict}"
         break
         ;;
       pass) passed="$passed $spec" ;;
-      differs*) passed="$passed $spec (${verdict#differs })" ;;
-      build-error*)
-        outcome="not run, build error${verdict#build-error}"
+      differs*) passed="$passed $spec ($verdict)" ;;
+      *)
+        outcome="error in $spec: ${verdict#error, }"
         break
         ;;
-      *) skipped="$skipped, $spec $verdict" ;;
     esac
   done
 
-  # A row survives only when every test it could run passed
-  if [[ -z $outcome && -n $passed ]]; then
-    outcome="survived${passed}${skipped}"
-  elif [[ -z $outcome ]]; then
-    outcome="not run${skipped}"
-  fi
-  printf '%s\t%s\n' "$number" "$outcome" > "$work/$mutant.result"
+  # A row survives only when every check it names ran and none failed
+  [[ -n $outcome ]] || outcome="survived${passed}"
+  printf '%s\t%s, run %s in %d s\n' "$number" "$outcome" "$when" $((SECONDS - began)) \
+    > "$work/$mutant.result"
 }
 
 # -----------------------------------------------------------------------------
-# Queue: unmutated runs first, then the mutants
+# Queue
 # -----------------------------------------------------------------------------
+# The unmutated checks start first. A row starts once every check it names
+# has passed unmutated, and is not run if one of them fails there.
 mkdir -p "$work/baseline"
-rm -f "$work"/baseline/*.result "$work"/M*.result
+rm -f "$work"/baseline/*.result "$work"/*.result
 mapfile -t rows < <(list_rows)
 [[ ${#rows[@]} -gt 0 ]] || fail_early "no rows selected"
 
 needed=()
 for row in "${rows[@]}"; do
-  read -r _ _ _ _ tests <<< "$row"
-  for spec in ${tests//,/ }; do
+  read -r _ _ _ _ checks <<< "$row"
+  for spec in ${checks//,/ }; do
     [[ " ${needed[*]} " == *" $spec "* ]] || needed+=("$spec")
   done
 done
 
 make_copy "$work/baseline/copy"
 for spec in "${needed[@]}"; do
-  if [[ $spec == eqy:* ]]; then
-    make_copy "$work/baseline/${spec//:/-}.copy"
-  else
-    cp -a "$work/baseline/copy" "$work/baseline/${spec//:/-}.copy.tmp"
-    rm -rf "$work/baseline/${spec//:/-}.copy"
-    mv "$work/baseline/${spec//:/-}.copy.tmp" "$work/baseline/${spec//:/-}.copy"
-  fi
+  rm -rf "$work/baseline/${spec//:/-}.copy"
+  cp -a "$work/baseline/copy" "$work/baseline/${spec//:/-}.copy"
 done
-echo "mutants: ${#rows[@]} rows, unmutated runs of ${needed[*]}, $parallel at a time"
+echo "mutants: ${#rows[@]} rows, unmutated runs of ${needed[*]}," \
+  "$parallel at a time with JOBS=$JOBS, wall-clock limit $limit s"
 
-wait_for_slot() {
-  while (($(jobs -rp | wc -l) >= parallel)); do sleep 2; done
+running() {
+  jobs -rp | wc -l
 }
 
+# A stopped pass stops its checks too
+stop_tree() {
+  local child
+  for child in $(ps -o pid= --ppid "$1"); do stop_tree "$child"; done
+  kill "$1" 2> /dev/null
+}
+trap 'for job in $(jobs -p); do stop_tree "$job"; done; exit 130' INT TERM
+
 for spec in "${needed[@]}"; do
-  wait_for_slot
+  while (($(running) >= parallel)); do sleep 2; done
   baseline_job "$spec" &
 done
-for row in "${rows[@]}"; do
-  read -r mutant _ _ _ tests <<< "$row"
-  wait_for_slot
-  mutant_job "$mutant" "$tests" &
+
+pending=("${rows[@]}")
+while ((${#pending[@]} > 0)); do
+  left=()
+  for row in "${pending[@]}"; do
+    read -r mutant _ _ _ checks <<< "$row"
+    ready=pass
+    for spec in ${checks//,/ }; do
+      case $(baseline_state "$spec") in
+        fails) ready=fails ;;
+        waiting) [[ $ready == fails ]] || ready=waiting ;;
+      esac
+    done
+    if [[ $ready == fails ]]; then
+      printf '%s\t%s\n' "-" "error, a check it names fails unmutated" > "$work/$mutant.result"
+    elif [[ $ready == waiting ]] || (($(running) >= parallel)); then
+      left+=("$row")
+    else
+      mutant_job "$mutant" "$checks" &
+    fi
+  done
+  pending=("${left[@]}")
+  ((${#pending[@]} == 0)) || sleep 2
 done
 wait
 
 # -----------------------------------------------------------------------------
 # Report
 # -----------------------------------------------------------------------------
+broken=0
 for spec in "${needed[@]}"; do
   echo "unmutated $spec: $(cat "$work/baseline/${spec//:/-}.result")"
+  [[ $(baseline_state "$spec") == pass ]] || broken=$((broken + 1))
 done
 
 killed=0
 equivalent=0
 survived=0
-not_run=0
+errors=0
 blocking=0
 waivers=0
 : > "$work/results.txt"
 mapfile -t ordered < <(printf '%s\n' "${rows[@]}" | sort)
 for row in "${ordered[@]}"; do
-  read -r mutant unit in_ci waived tests <<< "$row"
-  result=$(cat "$work/$mutant.result" 2> /dev/null || printf '%s\t%s' "-" "not run, no result")
+  read -r mutant unit in_ci waived checks <<< "$row"
+  result=$(cat "$work/$mutant.result" 2> /dev/null || printf '%s\t%s' "-" "error, no result")
   number=${result%%$'\t'*}
   result=${result#*$'\t'}
   printf '%s\t%s\t%s\n' "$mutant" "$number" "$result" >> "$work/results.txt"
@@ -471,7 +538,7 @@ for row in "${ordered[@]}"; do
       fi
       ;;
     *)
-      not_run=$((not_run + 1))
+      errors=$((errors + 1))
       [[ $in_ci == yes ]] && blocking=$((blocking + 1))
       ;;
   esac
@@ -483,11 +550,17 @@ if ((waivers > max_waivers)); then
   echo "mutants: $waivers rows are waived, at most $max_waivers may be"
   blocking=$((blocking + 1))
 fi
+if ((broken > 0)); then
+  echo "mutants: $broken checks fail unmutated"
+  blocking=$((blocking + 1))
+fi
 if ((record)); then
   record_results
   echo "mutants: results recorded in $table"
 fi
 
-echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $not_run not run" \
+echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $errors error" \
   "in $((SECONDS - start_time)) s"
 ((blocking == 0))
+exit
+}

@@ -16,8 +16,8 @@ prep -flatten -top sdw_sched_refill_eqv
 [match *]
 gold-nomatch u_refill.*
 gate-nomatch u_refill.*
-gold-nomatch unit_*
-gate-nomatch unit_*
+gold-nomatch refill_*
+gate-nomatch refill_*
 gold-nomatch reset_seen
 gate-nomatch reset_seen
 
