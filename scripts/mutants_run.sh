@@ -433,7 +433,7 @@ mutant_job() {
 # The unmutated checks start first. A row starts once every check it names
 # has passed unmutated, and is not run if one of them fails there.
 mkdir -p "$work/baseline"
-rm -f "$work"/baseline/*.result "$work"/*.result
+rm -f "$work"/baseline/*.result "$work"/*.result "$work/jobs"
 mapfile -t rows < <(list_rows)
 [[ ${#rows[@]} -gt 0 ]] || fail_early "no rows selected"
 
@@ -470,8 +470,13 @@ for spec in "${needed[@]}"; do
   baseline_job "$spec" &
 done
 
+# A number written into the file jobs in the work folder changes the checks
+# at a time for the rest of the pass.
 pending=("${rows[@]}")
 while ((${#pending[@]} > 0)); do
+  if [[ -f $work/jobs ]] && [[ $(cat "$work/jobs") =~ ^[1-9][0-9]*$ ]]; then
+    parallel=$(cat "$work/jobs")
+  fi
   left=()
   for row in "${pending[@]}"; do
     read -r mutant _ _ _ checks <<< "$row"
