@@ -95,7 +95,8 @@ with open(sys.argv[1], newline="") as handle:
         checks = override or row["tests"].split()
         first = checks[0].split(":")[0] if checks else ""
         in_ci = "yes" if row["in_ci"].strip().lower().startswith("yes") else "no"
-        waived = "waived" if row["waiver"].strip() else "-"
+        # Other checks than the table's must kill or prove, waiver or not
+        waived = "waived" if row["waiver"].strip() and not override else "-"
         rows.append((weight.get(first, 9), row["id"], row["unit"], in_ci, waived,
                      ",".join(checks) or "none"))
 missing = wanted - {r[1] for r in rows}
@@ -529,7 +530,7 @@ for row in "${ordered[@]}"; do
     killed*) killed=$((killed + 1)) ;;
     equivalent*)
       equivalent=$((equivalent + 1))
-      if [[ $waived != waived ]]; then
+      if [[ $waived != waived && -z $override ]]; then
         mark=" (needs a waiver)"
         [[ $in_ci == yes ]] && blocking=$((blocking + 1))
       fi

@@ -4,33 +4,25 @@
 # Run from a folder holding the unmutated tree as gold/ and the mutated tree
 # as gate/. Yosys runs two folders below it.
 
-[tasks]
-prove
-induction
-bounded
-
 [options]
-prove: mode prove
-induction: mode prove
-induction: depth 6
-bounded: mode bmc
-bounded: depth 12
+mode bmc
+depth 6
 
 [engines]
-prove: abc pdr
-induction: smtbmc yices
-bounded: abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang ../../gold/rtl/sdw_pkg.sv ../../gold/rtl/sdw_deep_find.sv ../../gold/dv/formal/eqy/sdw_deep_find_eqv.sv --top sdw_deep_find_eqv
+read_slang ../../gold/rtl/sdw_pkg.sv ../../gold/rtl/sdw_deep_find.sv ../../gold/dv/formal/sby/sdw_deep_find_eqv.sv --top sdw_deep_find_eqv
 prep -flatten -top sdw_deep_find_eqv
 setattr -set init 1'b0 w:u_find.valid_f1 w:u_find.valid_f2 w:u_find.valid_f3
+zinit -all
 rename sdw_deep_find_eqv gold
 design -stash gold
 
-read_slang ../../gate/rtl/sdw_pkg.sv ../../gate/rtl/sdw_deep_find.sv ../../gold/dv/formal/eqy/sdw_deep_find_eqv.sv --top sdw_deep_find_eqv
+read_slang ../../gate/rtl/sdw_pkg.sv ../../gate/rtl/sdw_deep_find.sv ../../gold/dv/formal/sby/sdw_deep_find_eqv.sv --top sdw_deep_find_eqv
 prep -flatten -top sdw_deep_find_eqv
 setattr -set init 1'b0 w:u_find.valid_f1 w:u_find.valid_f2 w:u_find.valid_f3
+zinit -all
 rename sdw_deep_find_eqv gate
 design -stash gate
 

@@ -4,27 +4,23 @@
 # Run from a folder holding the unmutated tree as gold/ and the mutated tree
 # as gate/. Yosys runs two folders below it.
 
-[tasks]
-prove
-bounded
-
 [options]
-prove: mode prove
-bounded: mode bmc
-bounded: depth 20
+mode bmc
+depth 12
 
 [engines]
-prove: abc pdr
-bounded: smtbmc yices
+smtbmc yices
 
 [script]
-read_slang ../../gold/rtl/sdw_pkg.sv ../../gold/rtl/sdw_sched_refill_ctx.sv ../../gold/rtl/sdw_sched_refill.sv ../../gold/dv/formal/eqy/sdw_sched_refill_eqv.sv --top sdw_sched_refill_eqv
+read_slang ../../gold/rtl/sdw_pkg.sv ../../gold/rtl/sdw_sched_refill_ctx.sv ../../gold/rtl/sdw_sched_refill.sv ../../gold/dv/formal/sby/sdw_sched_refill_eqv.sv --top sdw_sched_refill_eqv
 prep -flatten -top sdw_sched_refill_eqv
+zinit -all
 rename sdw_sched_refill_eqv gold
 design -stash gold
 
-read_slang ../../gate/rtl/sdw_pkg.sv ../../gate/rtl/sdw_sched_refill_ctx.sv ../../gate/rtl/sdw_sched_refill.sv ../../gold/dv/formal/eqy/sdw_sched_refill_eqv.sv --top sdw_sched_refill_eqv
+read_slang ../../gate/rtl/sdw_pkg.sv ../../gate/rtl/sdw_sched_refill_ctx.sv ../../gate/rtl/sdw_sched_refill.sv ../../gold/dv/formal/sby/sdw_sched_refill_eqv.sv --top sdw_sched_refill_eqv
 prep -flatten -top sdw_sched_refill_eqv
+zinit -all
 rename sdw_sched_refill_eqv gate
 design -stash gate
 

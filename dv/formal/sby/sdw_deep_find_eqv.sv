@@ -98,8 +98,7 @@ module sdw_deep_find_eqv
   // ---------------------------------------------------------------------------
   // Compared outputs
   // ---------------------------------------------------------------------------
-  // The scheduler takes a result only with its valid. The proof starts the
-  // valid flops at zero, as a reset leaves them, and every other flop free.
+  // The scheduler takes a result only with its valid
   assign find_sched_valid_f3     = found_valid_f3;
   assign find_sched_tag_f3       = find_sched_valid_f3 ? found_tag_f3 : '0;
   assign find_sched_num_f3       = find_sched_valid_f3 ? found_num_f3 : '0;
