@@ -86,7 +86,7 @@ list_rows() {
 import csv, sys
 override = sys.argv[2].split()
 wanted = set(sys.argv[3:])
-weight = {"top": 0, "eqy": 1, "sby": 1, "ladder": 2, "levelpipe": 3, "snap": 4, "regs": 5}
+weight = {"top": 0, "sby": 1, "ladder": 2, "levelpipe": 3, "snap": 4, "regs": 5}
 rows = []
 with open(sys.argv[1], newline="") as handle:
     for row in csv.DictReader(handle):
@@ -234,9 +234,8 @@ test_folder() {
 # Checks
 # -----------------------------------------------------------------------------
 # A check is a unit test (<unit>, dv/unit/<unit>/run.sh), one top-level test
-# (top:<test> or top:<test>:<events>), or a proof of the mutated design
-# against the unmutated one (eqy:<name> for dv/formal/eqy/<name>.eqy, sby:<name>
-# for dv/formal/sby/<name>.sby).
+# (top:<test> or top:<test>:<events>), or a miter of the mutated design
+# against the unmutated one (sby:<name> for dv/formal/sby/<name>.sby).
 
 # Simulation logs, without the build logs
 test_logs() {
@@ -334,17 +333,13 @@ run_proof() {
     < /dev/null > "$log" 2>&1) || status=$?
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     echo "undecided, stopped at the wall-clock limit of $limit s"
-  elif [[ $tool == eqy && $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
-    echo "proved, $(grep -c 'Proved equivalence of partition' "$log") partitions"
-  elif [[ $tool == eqy ]] && grep -q 'partitions not equivalent' "$log"; then
-    echo "differs, $(grep -m1 'partitions not equivalent' "$log" | cut -c1-120)"
-  elif [[ $tool == sby && $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
+  elif [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
     if grep -qE '^mode +bmc' "$gold/$config"; then
-      echo "proved, bounded to depth $(awk '$1 == "depth" {print $2}' "$gold/$config")"
+      echo "proved, bounded to $(awk '$1 == "depth" {print $2}' "$gold/$config") cycles from the zero state"
     else
       echo "proved, unbounded"
     fi
-  elif [[ $tool == sby ]] && grep -q 'DONE (FAIL' "$log"; then
+  elif grep -q 'DONE (FAIL' "$log"; then
     echo "differs, $(grep -m1 -E 'Assert failed|failed assertion' "$log" | cut -c1-120)"
   else
     echo "undecided, $tool exit $status $(grep -m1 -E 'ERROR|UNKNOWN|timeout' "$log" | cut -c1-120)"
@@ -353,7 +348,7 @@ run_proof() {
 
 run_check() {
   case $1 in
-    eqy:* | sby:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
+    sby:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
     *) run_simulation "$@" ;;
   esac
 }
@@ -366,7 +361,7 @@ run_check() {
 baseline_job() {
   local spec=$1 tag=${1//:/-} began=$SECONDS verdict state
   state=$work/baseline/$tag.result
-  if [[ $spec == eqy:* || $spec == sby:* ]]; then
+  if [[ $spec == sby:* ]]; then
     # The unmutated design must prove equal to itself
     verdict=$(run_proof "$spec" "$work/baseline/copy" "$work/baseline/$tag.copy" \
       "$work/baseline/$tag.log")
@@ -410,7 +405,7 @@ mutant_job() {
         break
         ;;
       proved*)
-        outcome="equivalent, $spec ${verdict}"
+        outcome="equivalent, $spec ${verdict#proved, }"
         break
         ;;
       pass) passed="$passed $spec" ;;

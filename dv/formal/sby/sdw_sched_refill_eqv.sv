@@ -36,16 +36,14 @@ module sdw_sched_refill_eqv
     input ladder_status_t [NumBookSides-1:0] ladder_refill_status,
     input key_t           [NumBookSides-1:0] sched_refill_anchor_key,
 
-    // Find-next results
-    input logic            deep_refill_find_valid_f3,
-    input logic [CtxW-1:0] deep_refill_find_tag_f3,
-    input logic [     2:0] deep_refill_find_num_f3,
-    input logic            deep_refill_find_exhausted_f3,
-    input key_t [     3:0] deep_refill_find_keys_f3,
+    // Find-next results, answered by the environment below
+    input logic [2:0] any_find_num,
+    input logic       deep_refill_find_exhausted_f3,
+    input key_t [3:0] deep_refill_find_keys_f3,
 
     // Overflow search results
     input logic         sched_refill_ovf_grant,
-    input logic         sched_refill_ovf_valid,
+    input logic         any_ovf_valid,
     input logic   [1:0] sched_refill_ovf_num,
     input logic         sched_refill_ovf_exhausted,
     input level_t       sched_refill_ovf_level0,
@@ -54,9 +52,6 @@ module sdw_sched_refill_eqv
     // Level read results
     input logic       deep_refill_read_grant,
     input bank_mask_t deep_refill_read_bank_busy,
-    input logic       deep_refill_read_valid_r1,
-    input book_side_t deep_refill_read_side_r1,
-    input key_t       deep_refill_read_key_r1,
     input qty_t       deep_refill_read_qty_r1,
     input count_t     deep_refill_read_count_r1,
 
@@ -101,6 +96,51 @@ module sdw_sched_refill_eqv
   ladder_op_t            refill_sched_op;
   logic                  refill_regs_search;
   logic                  reset_seen = 1'b0;
+
+  // ---------------------------------------------------------------------------
+  // Environment
+  // ---------------------------------------------------------------------------
+  // Results come back only for the unit's own requests. A find-next result
+  // follows its request by 3 cycles with its tag and at most 4 keys, a level
+  // read answers a granted read in the next cycle with its side and key, and
+  // an overflow result comes in any cycle while a granted search is open.
+  localparam int unsigned FindLatency = 3;
+
+  logic       [FindLatency-1:0] find_valid_q;
+  logic       [       CtxW-1:0] find_tag_q                [FindLatency];
+  logic                         deep_refill_find_valid_f3;
+  logic       [       CtxW-1:0] deep_refill_find_tag_f3;
+  logic       [            2:0] deep_refill_find_num_f3;
+  logic                         deep_refill_read_valid_r1;
+  book_side_t                   deep_refill_read_side_r1;
+  key_t                         deep_refill_read_key_r1;
+  logic                         ovf_open_q;
+  logic                         sched_refill_ovf_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      find_valid_q              <= '0;
+      deep_refill_read_valid_r1 <= 1'b0;
+      ovf_open_q                <= 1'b0;
+    end else begin
+      find_valid_q              <= {find_valid_q[FindLatency-2:0], refill_deep_find_valid_f0};
+      deep_refill_read_valid_r1 <= refill_deep_read_valid && deep_refill_read_grant;
+      if (refill_ovf_find_valid && sched_refill_ovf_grant) ovf_open_q <= 1'b1;
+      else if (sched_refill_ovf_valid) ovf_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    find_tag_q[0] <= refill_deep_find_tag_f0;
+    for (int i = 1; i < FindLatency; i++) find_tag_q[i] <= find_tag_q[i-1];
+    deep_refill_read_side_r1 <= refill_deep_read_side;
+    deep_refill_read_key_r1  <= refill_deep_read_key;
+  end
+
+  assign deep_refill_find_valid_f3 = find_valid_q[FindLatency-1];
+  assign deep_refill_find_tag_f3   = find_tag_q[FindLatency-1];
+  assign deep_refill_find_num_f3   = (any_find_num > 3'd4) ? 3'd4 : any_find_num;
+  assign sched_refill_ovf_valid    = ovf_open_q && any_ovf_valid;
 
   // ---------------------------------------------------------------------------
   // Unit
