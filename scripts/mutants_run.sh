@@ -273,7 +273,9 @@ run_simulation() {
       export TESTS=$top_test
       [[ -n $top_events ]] && export EXTRA_ARGS="+events=$top_events"
     fi
-    timeout -k 30 "$limit" bash "$script" < /dev/null > "$log" 2>&1
+    # Line-buffered output keeps what a simulation printed before a
+    # timeout command inside the check stopped it
+    timeout -k 30 "$limit" stdbuf -oL -eL bash "$script" < /dev/null > "$log" 2>&1
   ) || status=$?
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     echo "error, stopped at the wall-clock limit of $limit s"
