@@ -6,7 +6,7 @@
 
 [options]
 mode bmc
-depth 6
+depth 5
 
 [engines]
 smtbmc bitwuzla

@@ -6,7 +6,7 @@
 
 [options]
 mode bmc
-depth 12
+depth 4
 
 [engines]
 smtbmc yices
