@@ -92,18 +92,23 @@ reasoning or by a probe. Each line gives the reason.
        exist yet.
    * - K5
      - Coverage and formal proofs are not built, and ``make mutants`` is not
-       run by ``.ci/run``.
-     - The invariants of the requirements are asserted in simulation only. Of
-       the 30 mutants in ``dv/mutants``, M12 (refill tail default) and M26
-       (find-next first-word default) survive and carry the two allowed
-       waivers, as equivalent by the reasoning in the mutant table. Their eqy
-       proofs (``make mutants-proofs``) are undecided. The M12 proof wrapper
-       does not match the refill ports changed since, so it does not build. A
-       whole ``make mutants`` pass has not been run or timed since the rows
-       were found again by text. M27 awaits a level pipeline run that passes
-       unmutated within the runner's time limit, and 22 rows keep verdicts
-       from earlier runs (see the mutant table). The RTL has changed since
-       those runs.
+       run by ``.ci/run`` because it does not pass within its time.
+     - The invariants of the requirements are asserted in simulation only.
+       One whole ``make mutants`` pass, run on the design before events of a
+       sliding book were let through, with two rows at a time on a loaded
+       machine, took 7,587 s against the 15-minute aim. It killed 25 of the
+       30 rows. M12 and M26 survive and carry the two waivers as equivalent
+       by argument. Their bounded miters (``make mutants-proofs``) found no
+       difference in cycles 0 to 3 (M12) and 0 to 4 (M26) and did not finish
+       the next cycle, so neither is proved. M19 survives the level pipeline
+       test and seven top-level tests and has no killing test. M11 and M28
+       end in errors, because their stalled level pipeline runs reach the
+       600 s limit per seed of ``run.sh`` before the testbench's watchdog at
+       40,000,000 ns can fire, and a wall-clock limit is not a kill. The
+       refill miter's environment (a find result 3 cycles after its request,
+       a read result 1 cycle after its grant) is assumed and not checked
+       against the scheduler or the deep store. The mutant table has not been
+       run against the design with events flowing during slides.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
