@@ -203,7 +203,8 @@ reasoning or by a probe. Each line gives the reason.
        pass a sliding book, a change of another book can also land before a
        spill accepted ahead of it, so the peak is lower than the model's
        (``held_many`` 141 against 144, ``slide_many_sides`` 40 against 41 in
-       one phase). The occupancy always equals the model's. The specification
+       one phase). ``slide_corners`` reads 8 against 9, perhaps because a
+       clear cancels a spill that the model counts, which is not traced. The occupancy always equals the model's. The specification
        has not decided which order the high water follows.
    * - K19
      - ``sdw_sched.sv`` holds more than 600 lines of logic (2,027 lines), and
@@ -245,27 +246,28 @@ reasoning or by a probe. Each line gives the reason.
        bypass. It keeps the ports and the stage plan, and its unit test
        counts chained passes and selections taken from the result register.
    * - K24
-     - Five top-level tests fail on the slide budget, latency or held-off
-       input, and ``ovf_fill`` stops on a checker. They are
-       ``uc3_limit_move``, ``uc3_walk``, ``slide_corners``, ``slide_drain``,
-       ``sliding_cases`` and ``ovf_fill``.
+     - Five top-level tests fail on the slide budget, latency, held-off input
+       or the OVF_LEVEL high water. They are ``uc3_limit_move``,
+       ``uc3_walk``, ``slide_corners``, ``slide_drain`` and
+       ``sliding_cases``.
      - They stay in the suite and are listed in ``dv/tb/known_failures``, so
-       ``make test`` reports them without failing. The failures they print
-       are late records, slow slides and held-off input.
-       ``uc3_limit_move`` (seed 21) matched all 790 slides to their pulses, but 578 of the 740 slides that moved at
-       most 4 levels took over 24 cycles (at most 71), 5,084 records came
-       later than 10 cycles (at most 69, 3,141 of them behind a slide of their
-       own book) and ``s_axis_tready`` fell (K1). ``uc3_walk`` (seed 22)
-       matched all 12,952 of the model's slides,
-       with CNT_SLIDE and OVF_LEVEL (51, high water 70) equal to the model,
-       but 3,637 slides took over 24 cycles (at most 79), 12,381 records were
-       late (at most 55) and ``s_axis_tready`` fell (K1). ``slide_corners``
-       (74 slides matched, 15 over 24 cycles, at most 47), ``slide_drain`` (a
-       spill of 128 levels held its book for 341 cycles) and ``sliding_cases``
-       fail on records of their own book held behind a slide and on held-off
-       input (K1). ``ovf_fill`` (seed 23) stops at 51,619 ns on
-       the held-write wait checker (K18), after its first ERR_OVF_FULL was
-       reported as the model predicts.
+       ``make test`` reports them without failing. Every record of each
+       equals the model. ``uc3_limit_move`` (seed 21) matched all 790 slides
+       to their pulses with CNT_SLIDE and OVF_LEVEL equal to the model, but
+       403 of the 740 slides that moved at most 4 levels took over 24 cycles
+       (at most 59), 2,078 records came later than 10 cycles (at most 61, 953
+       of them behind a slide of their own book) and ``s_axis_tready`` was low
+       for 1,845 cycles with a beat offered (K1). Before events of a sliding
+       book were let through, these figures were 578 slides (at most 71),
+       5,084 late records (at most 69) and 6,445 cycles. ``uc3_walk`` is
+       described in K1. ``slide_corners`` (74 slides matched, 9 over 24
+       cycles, at most 41, 55 late records, at most 41 cycles) reads an
+       OVF_LEVEL high water of 8 where the model gives 9, and
+       ``sliding_cases`` (records at most 29 cycles late) reads 21 where the
+       model gives 20 (K17). In ``slide_drain`` a spill of 128 levels took 335
+       cycles, 209 records came late (at most 342 cycles, 52 behind the slide
+       of their own book and 157 with no slide pending), and 70 deletes left a
+       visible deficit for up to 427 cycles (K34).
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.
