@@ -595,9 +595,9 @@ module tb_top;
     fill_report();
     if (assertions_off) fail("assertions were off");
     failures = scoreboard.failures;
-    $display("RESULT test=%s seed=%0d events=%0d records=%0d max_latency=%0d stalls=%0d failures=%0d %s",
-             test_name, seed, events_accepted, scoreboard.records, scoreboard.max_latency,
-             input_stalls, failures, failures == 0 ? "PASS" : "FAIL");
+    $display("RESULT test=%s seed=%0d events=%0d records=%0d mismatches=%0d max_latency=%0d stalls=%0d failures=%0d %s",
+             test_name, seed, events_accepted, scoreboard.records, scoreboard.mismatches,
+             scoreboard.max_latency, input_stalls, failures, failures == 0 ? "PASS" : "FAIL");
     if (failures != 0) $fatal(1, "test %s failed", test_name);
     $finish;
   endfunction

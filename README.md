@@ -16,7 +16,7 @@ deeper levels in a shared overflow store.
              | epochs,     |   | + stash,   |   | refills, anchor slides,   |   | walk       |
              | hold buffer |   | scrubber   |   | overflow store (256)      |   |            |
              +-------------+   +------------+   +---------------------------+   +------------+
-                   ^ block a book while its slide moves levels |
+                   ^ hold a book while a record of it waits    |
                    +-------------------------------------------+
  APB ------> regs (status, stale bits, sticky errors, counters, snapshot request, irq)
 ```
@@ -40,9 +40,11 @@ deeper levels in a shared overflow store.
   window. Anchors slide in 64-tick steps when the touch leaves the guard
   band. A slide with nothing to move switches the anchor without stopping any
   event. A slide that moves levels spills them to or restores them from the
-  overflow store in one of four slide contexts, while its own book waits in
-  an 8-beat ingress hold buffer and other books keep flowing. Refills continue
-  into the overflow store when a side's window holds no further level.
+  overflow store in one of four slide contexts, while events of every book,
+  its own included, keep starting. A change of the sliding book in a word the
+  slide moves is held or deferred until the slide ends, and a record that
+  needs such a deferred level waits in a park buffer. Refills continue into
+  the overflow store when a side's window holds no further level.
 - Snapshot walk of one book through APB, read in the cycles that events leave
   without holding any book, with its records in the same stream as the book's
   event records.
@@ -73,11 +75,11 @@ what is missing and runs the same command.
 
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
-compared bit for bit with the C reference model. Nine top-level tests fail and
-are reported as known failures (`dv/tb/known_failures`, K24 and K26 to K28 in
-`doc/known_issues.rst`). The failures they print are late records, slow
-slides, slow refills and held-off input, and `ovf_fill` stops on a checker.
-Their figures are marked below.
+compared bit for bit with the C reference model, and every record of every
+top-level test equals it. Thirteen top-level tests fail on latency, slide
+time, refill time, held-off input or the OVF_LEVEL high water, and are
+reported as known failures (`dv/tb/known_failures`, K1, K24 and K26 to K28 in
+`doc/known_issues.rst`). Their figures are marked below.
 
 | Result                                                        | Target            | Measured                                  |
 |---------------------------------------------------------------|-------------------|-------------------------------------------|
@@ -85,17 +87,22 @@ Their figures are marked below.
 | Accept-to-record latency, input at one per 2 cycles           | at most 10 cycles | 9 cycles                                  |
 | Latency of a back-to-back input burst                         | at most 10 cycles | 10 cycles                                 |
 | Offered beats held off at one event per 2 cycles, mixed test  | none              | none                                      |
-| Level 32 shown again after a delete or execute, passing tests | at most 8 cycles  | at most 3 cycles (`drain`)                |
-| Level 32 shown again after a price-changing modify            | none stated       | 11 of 19,951 modifies short, at most 11 cycles (`modify_stream`) |
+| Level 32 shown again after a delete or execute, passing tests | at most 8 cycles  | no visible deficit (`drain`)              |
+| Level 32 shown again after a price-changing modify            | none stated       | no visible deficit in 19,951 modifies (`modify_stream`) |
 | Modify stream, one per 2 cycles, latency                      | at most 10 cycles | 8 cycles                                  |
 | Orders placed without a stash overflow                        | 32,768            | 32,768                                    |
 | Scrubber pass at full event rate                              | none stated       | 25,320 to 54,444 cycles (`ordtab` unit)   |
-| Slides of at most 4 levels, trigger accept to anchor switch   | at most 24 cycles | up to 71 cycles, 578 of 740 over (`uc3_limit_move`, failing) |
-| Latency of events that slide no anchor, limit-move test       | at most 10 cycles | up to 69 cycles (`uc3_limit_move`, failing) |
-| Guard-band walk, 300,000 events                               | all records exact | all 12,952 anchor moves as the model; slides up to 79 cycles, records up to 55 cycles late (`uc3_walk`, failing) |
-| Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 103 cycles (`deep_refill`, failing) |
+| Slides of at most 4 levels, trigger accept to anchor switch   | at most 24 cycles | up to 59 cycles, 403 of 740 over (`uc3_limit_move`, failing) |
+| Latency of events that slide no anchor, limit-move test       | at most 10 cycles | up to 61 cycles, 2,078 of 60,000 over (`uc3_limit_move`, failing) |
+| Events of a book behind its own 4-level spill (review case R5) | at most 10 cycles | 8 cycles (`slide_dr5`, failing on slide time) |
+| Guard-band walk, 300,000 events                               | all records exact | all 12,952 anchor moves as the model; slides up to 59 cycles, records up to 39 cycles (`uc3_walk`, failing) |
+| New best levels of 12 books during a 120-level spill          | none lost         | none lost, all snapshots exact (`held_many`, failing on latency) |
+| Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 341 cycles (`deep_refill`, failing) |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain, with latency at most 10 cycles (`snapshot`) |
 
-`make synth` has not completed for the whole block, and layout, coverage and
-formal proofs are not built. `make mutants` runs the mutant table outside CI
+Unit synthesis at the ASAP7 slow corner (`make synth TOP=...`) gives +1,068.4
+ps from flop to flop for the full-size ladder and +589.0 ps for the deep store.
+`make synth` has not completed for the whole block or for the scheduler, and
+layout, coverage and formal proofs are not built. `make mutants` runs the
+mutant table outside CI, and its last pass did not kill or waive every row
 (see `doc/known_issues.rst`, K4 and K5).
