@@ -293,7 +293,8 @@ sharing of the banks only in part. The table below lists the findings.
        draining, and every book is blocked at ingress while fewer than 6
        entries would be free. The checker ``held_write_never_lost`` asserts
        that no held write is dropped.
-     - ``held_many``, ``slide_many_sides`` and the level pipeline case of
+     - The checker in ``held_many`` and ``slide_many_sides`` (both known
+       failures on latency and slide time) and in the level pipeline case of
        more than 8 books adding new best levels during a long spill
    * - B2
      - A held entry left deeper than the window is being moved to the
