@@ -121,7 +121,7 @@ module tb_deepfind;
     end
   end
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (write_q) leaf_ram[{write_side_q, write_word_q}] <= write_value_q;
     if (leaf_read) begin
       leaf_data0 <= (write_q && ({write_side_q, write_word_q} == leaf_addr0)) ? write_value_q :
@@ -163,7 +163,8 @@ module tb_deepfind;
   bit            emptied_now[NumBookSides];
   int            next_tag = 0;
   longint        searches = 0;
-  longint        racing = 0;
+  longint        emptied_searches = 0;
+  longint        emptied_off_rule = 0;
   int            seed = 1;
 
   function automatic string key_list(longint keys[], int num);
@@ -192,9 +193,9 @@ module tb_deepfind;
     end
   endfunction
 
-  // Results are sampled in the middle of the cycle
-  // The stimulus moves rst_n at the same edge, so only a result in a cycle
-  // that began in reset is flagged.
+  // Results are sampled in the middle of the cycle. The stimulus moves rst_n
+  // at that edge too, so a result counts as one in reset only in a cycle that
+  // began in reset.
   bit in_reset = 1'b1;
 
   always @(negedge clk) begin
@@ -224,26 +225,22 @@ module tb_deepfind;
             report_error(entry, $sformatf("tag %0d, expected %0d", result_tag, entry.tag));
             wrong = 1'b1;
           end
-          if (!wrong && entry.strict) begin
-            bit keys_differ;
-            keys_differ = 1'b0;
+          if (!wrong) begin
+            bit two_word;
+            bit prefix;
+            two_word = (int'(result_num) == entry.outcome.num) &&
+                (result_exhausted == entry.outcome.exhausted);
             for (int i = 0; i < entry.outcome.num && i < int'(result_num); i++) begin
-              if (got[i] != entry.outcome.keys[i]) keys_differ = 1'b1;
+              if (got[i] != entry.outcome.keys[i]) two_word = 1'b0;
             end
-            if (int'(result_num) != entry.outcome.num || keys_differ ||
-                result_exhausted != entry.outcome.exhausted) begin
-              report_error(entry, $sformatf("num %0d exhausted %0d keys%s", result_num,
-                                            result_exhausted, key_list(got, int'(result_num))));
-            end
-          end else if (!wrong) begin
-            bit keys_differ;
-            keys_differ = (int'(result_num) > FindKeys) ||
-                (int'(result_num) > entry.outcome.after_count);
+            prefix = (int'(result_num) <= FindKeys) &&
+                (int'(result_num) <= entry.outcome.after_count) &&
+                !(result_exhausted && int'(result_num) != entry.outcome.after_count);
             for (int i = 0; i < int'(result_num) && i < entry.outcome.after_count; i++) begin
-              if (got[i] != entry.outcome.after_keys[i]) keys_differ = 1'b1;
+              if (got[i] != entry.outcome.after_keys[i]) prefix = 1'b0;
             end
-            if (keys_differ || (result_exhausted && int'(result_num) != entry.outcome.after_count))
-            begin
+            if (!entry.strict && !two_word) emptied_off_rule++;
+            if (entry.strict ? !two_word : !prefix) begin
               report_error(entry, $sformatf("num %0d exhausted %0d keys%s", result_num,
                                             result_exhausted, key_list(got, int'(result_num))));
             end
@@ -307,7 +304,7 @@ module tb_deepfind;
     entry.outcome     = model.search(side, key, anchor, first);
     pending.push_back(entry);
     searches++;
-    if (!entry.strict) racing++;
+    if (!entry.strict) emptied_searches++;
 
     find_valid  = 1'b1;
     find_tag    = TagW'(next_tag);
@@ -412,7 +409,8 @@ module tb_deepfind;
       end
     end
     if (case_errors[0] != 0) failed++;
-    $display("deepfind: seed %0d, %0d searches, %0d met an emptied word", seed, searches, racing);
+    $display("deepfind: seed %0d, %0d searches, %0d met an emptied word, %0d of them off the two-word rule",
+             seed, searches, emptied_searches, emptied_off_rule);
     $display("deepfind: %0d passed, %0d failed", passed, failed);
     $finish;
   end
