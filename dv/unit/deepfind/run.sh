@@ -28,7 +28,7 @@ for seed in $seeds; do
   log="$build/run_seed$seed.log"
   timeout 300 "$build/obj/tb_deepfind" +verilator+rand+reset+2 +verilator+seed+"$seed" \
     +seed="$seed" +cycles="$cycles" >"$log" 2>&1
-  grep -E '^(FAIL|deepfind: seed)' "$log" | sed "s/^/seed $seed /"
+  grep -E '^(FAIL|deepfind: (seed|results))' "$log" | sed "s/^/seed $seed /"
   line=$(grep -E '^deepfind: [0-9]+ passed, [0-9]+ failed$' "$log")
   if [[ -z $line ]]; then
     tail -n 20 "$log"

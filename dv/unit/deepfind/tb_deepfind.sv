@@ -165,6 +165,7 @@ module tb_deepfind;
   longint        searches = 0;
   longint        emptied_searches = 0;
   longint        emptied_off_rule = 0;
+  longint        result_mix[FindKeys+1][2];
   int            seed = 1;
 
   function automatic string key_list(longint keys[], int num);
@@ -240,6 +241,7 @@ module tb_deepfind;
               if (got[i] != entry.outcome.after_keys[i]) prefix = 1'b0;
             end
             if (!entry.strict && !two_word) emptied_off_rule++;
+            if (int'(result_num) <= FindKeys) result_mix[result_num][result_exhausted]++;
             if (entry.strict ? !two_word : !prefix) begin
               report_error(entry, $sformatf("num %0d exhausted %0d keys%s", result_num,
                                             result_exhausted, key_list(got, int'(result_num))));
@@ -379,6 +381,7 @@ module tb_deepfind;
     int passed;
     int failed;
 
+    foreach (result_mix[i, j]) result_mix[i][j] = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 200000;
     void'($urandom(seed));
@@ -411,6 +414,11 @@ module tb_deepfind;
     if (case_errors[0] != 0) failed++;
     $display("deepfind: seed %0d, %0d searches, %0d met an emptied word, %0d of them off the two-word rule",
              seed, searches, emptied_searches, emptied_off_rule);
+    for (int exhausted = 0; exhausted < 2; exhausted++) begin
+      $display("deepfind: results with exhausted %0d by num 0 to 4: %0d %0d %0d %0d %0d",
+               exhausted, result_mix[0][exhausted], result_mix[1][exhausted],
+               result_mix[2][exhausted], result_mix[3][exhausted], result_mix[4][exhausted]);
+    end
     $display("deepfind: %0d passed, %0d failed", passed, failed);
     $finish;
   end
