@@ -117,6 +117,19 @@ and new levels both lie below the ladder, can keep one bank busy in every
 cycle. They take no ladder level, but they hold off a refill whose unread
 levels all lie in that bank for as long as they last.
 
+Find-next reads two leaf words in *F* + 1: the word of the start key and the
+next word after it whose summary bit is set. It returns, in *F* + 3, the first
+four occupied keys after the start key in price order, and the start key
+itself first when the request sets ``first``. A start key better than the
+window searches from the anchor key on, and one at or past the window's end
+finds nothing. The result is marked exhausted when no occupied key of the
+window follows the keys it returns. A summary bit changes at the end of the
+update cycle and its leaf word one cycle later, from the write register, and a
+search that reads the leaf word in that cycle sees the new word. A search that
+meets an update emptying a word of its side in its request cycle returns a
+prefix of the occupied keys, marked exhausted. The ``deepfind`` unit test
+checks these rules against its own model.
+
 Find-next returns up to four occupied keys after a start key. They fill two
 contexts at once, the second starting after the first one's second key, or one
 context when no second context is free. Up to eight refill contexts are in
