@@ -24,6 +24,7 @@ rtl/sdw_sched_defer.sv
 rtl/sdw_sched_slide.sv
 rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
+rtl/sdw_sched_overflow.sv
 rtl/sdw_sched.sv
 rtl/sdw_snap_queue.sv
 rtl/sdw_snap.sv

@@ -149,13 +149,10 @@ module sdw_sched
   key_t         [NumBookSides-1:0]            anchor_key_d;
   logic         [NumBookSides-1:0]            anchor_moved_q;
   level_total_t [NumBookSides-1:0]            total_q;
-  logic         [       OvfIdxW:0]            ovf_levels_q      [NumBookSides];
   logic         [NumBookSides-1:0]            ovf_nonempty;
 
   logic                                       switch_valid;
   book_side_t                                 switch_side;
-  ovf_owner_e                                 owner_s0;
-  ovf_owner_e                                 owner_s1;
   ovf_owner_e                                 owner_s2;
   key_t                                       switch_key;
   logic                                       release_s5;
@@ -177,13 +174,6 @@ module sdw_sched
   logic         [NumBookSides-1:0]            side_sliding;
   logic         [NumBookSides-1:0]            release_wait_q;
   logic         [NumBookSides-1:0]            release_late;
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      ovf_nonempty[s]      = ovf_levels_q[s] != '0;
-      ovf_levels_packed[s] = ovf_levels_q[s];
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Refill engine
@@ -414,10 +404,7 @@ module sdw_sched
   logic          ovf_event_s3;
   logic          ovf_clear_s3;
   logic          ovf_first1_s3;
-  // Only the key and the deltas go to the store
-  /* verilator lint_off UNUSEDSIGNAL */
   level_change_t ovf_change_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign ovf0_s3 = event_pass_s3 && event_commit_s3 && !event_clear_s3 &&
                    ordtab_sched_event_s3.change0.valid && (loc0_s3 == LocOvf);
@@ -793,112 +780,49 @@ module sdw_sched
   logic        defer_ovf_valid;
   ovf_op_t     defer_ovf_op;
 
-  always_comb begin
-    sched_ovf_op_valid = 1'b0;
-    sched_ovf_op       = slide_ovf_op;
-    owner_s0           = OwnNone;
-    slide_ovf_ready    = 1'b0;
-    if (ovf_event_s3 || ovf_clear_s3) begin
-      sched_ovf_op_valid     = 1'b1;
-      sched_ovf_op           = '0;
-      sched_ovf_op.kind      = ovf_clear_s3 ? OvfClear : OvfUpdate;
-      sched_ovf_op.book_side = event_side_s3;
-      sched_ovf_op.key       = ovf_change_s3.key;
-      sched_ovf_op.dqty      = ovf_change_s3.dqty;
-      sched_ovf_op.dcount    = ovf_change_s3.dcount;
-      owner_s0               = ovf_clear_s3 ? OwnClear : OwnEvent0;
-    end else if (valid_s4 && ovf_b_s4) begin
-      sched_ovf_op_valid     = 1'b1;
-      sched_ovf_op           = '0;
-      sched_ovf_op.kind      = OvfUpdate;
-      sched_ovf_op.book_side = side_bs_s4;
-      sched_ovf_op.key       = change1_s4.key;
-      sched_ovf_op.dqty      = change1_s4.dqty;
-      sched_ovf_op.dcount    = change1_s4.dcount;
-      owner_s0               = OwnEvent1;
-    end else if (slide_ovf_valid && !refill_ovf_urgent) begin
-      sched_ovf_op_valid = 1'b1;
-      slide_ovf_ready    = 1'b1;
-      owner_s0           = OwnSlide;
-      // A slide cancelled by a clear takes from an empty range instead, so
-      // the engine still gets its result and the store is left alone
-      if (orphan_q[slide_ovf_op.book_side]) begin
-        sched_ovf_op.kind  = OvfTake;
-        sched_ovf_op.limit = slide_ovf_op.key;
-      end
-    end else if (defer_ovf_valid && !refill_ovf_urgent) begin
-      sched_ovf_op_valid = 1'b1;
-      sched_ovf_op       = defer_ovf_op;
-      owner_s0           = OwnDefer;
-    end else if (spill_valid && !refill_ovf_urgent) begin
-      sched_ovf_op_valid     = 1'b1;
-      sched_ovf_op           = '0;
-      sched_ovf_op.kind      = OvfInsert;
-      sched_ovf_op.book_side = spill_side;
-      sched_ovf_op.key       = spill_key;
-      sched_ovf_op.qty       = spill_qty;
-      sched_ovf_op.count     = spill_count;
-      owner_s0               = OwnHeld;
-    end else if (refill_ovf_valid) begin
-      sched_ovf_op_valid     = 1'b1;
-      sched_ovf_op           = '0;
-      sched_ovf_op.kind      = OvfFind;
-      sched_ovf_op.book_side = refill_ovf_side;
-      sched_ovf_op.key       = refill_ovf_key;
-      sched_ovf_op.limit     = {1'b0, {(KeyW - 1) {1'b1}}};
-      owner_s0               = OwnRefill;
-    end else if (snap_sched_ovf_valid) begin
-      sched_ovf_op_valid     = 1'b1;
-      sched_ovf_op           = '0;
-      sched_ovf_op.kind      = OvfFind;
-      sched_ovf_op.book_side = snap_sched_ovf_side;
-      sched_ovf_op.key       = snap_sched_ovf_key;
-      sched_ovf_op.limit     = {1'b0, {(KeyW - 1) {1'b1}}};
-      owner_s0               = OwnSnap;
-    end
-  end
-
-  assign sched_snap_ovf_ready  = snap_sched_ovf_valid && (owner_s0 == OwnSnap);
-  assign refill_ovf_grant      = owner_s0 == OwnRefill;
-  assign spill_take            = owner_s0 == OwnHeld;
-  assign defer_ovf_take        = owner_s0 == OwnDefer;
-  assign sched_snap_ovf_valid  = ovf_sched_result.valid && (owner_s2 == OwnSnap);
-  assign sched_snap_ovf_result = ovf_sched_result;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owner_s1 <= OwnNone;
-      owner_s2 <= OwnNone;
-    end else begin
-      owner_s1 <= owner_s0;
-      owner_s2 <= owner_s1;
-    end
-  end
+  sdw_sched_overflow u_overflow (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .sched_overflow_event_s3 (ovf_event_s3),
+      .sched_overflow_clear_s3 (ovf_clear_s3),
+      .sched_overflow_side_s3  (event_side_s3),
+      .sched_overflow_change_s3(ovf_change_s3),
+      .sched_overflow_second_s4(valid_s4 && ovf_b_s4),
+      .sched_overflow_side_s4  (side_bs_s4),
+      .sched_overflow_change_s4(change1_s4),
+      .move_overflow_valid     (slide_ovf_valid),
+      .move_overflow_op        (slide_ovf_op),
+      .overflow_move_ready     (slide_ovf_ready),
+      .sched_overflow_orphan   (orphan_q),
+      .defer_overflow_valid    (defer_ovf_valid),
+      .defer_overflow_op       (defer_ovf_op),
+      .overflow_defer_take     (defer_ovf_take),
+      .held_overflow_valid     (spill_valid),
+      .held_overflow_side      (spill_side),
+      .held_overflow_key       (spill_key),
+      .held_overflow_qty       (spill_qty),
+      .held_overflow_count     (spill_count),
+      .overflow_held_take      (spill_take),
+      .refill_overflow_valid   (refill_ovf_valid),
+      .refill_overflow_side    (refill_ovf_side),
+      .refill_overflow_key     (refill_ovf_key),
+      .refill_overflow_urgent  (refill_ovf_urgent),
+      .overflow_refill_grant   (refill_ovf_grant),
+      .snap_sched_ovf_valid    (snap_sched_ovf_valid),
+      .snap_sched_ovf_side     (snap_sched_ovf_side),
+      .snap_sched_ovf_key      (snap_sched_ovf_key),
+      .sched_snap_ovf_ready    (sched_snap_ovf_ready),
+      .sched_snap_ovf_valid    (sched_snap_ovf_valid),
+      .sched_snap_ovf_result   (sched_snap_ovf_result),
+      .sched_ovf_op_valid      (sched_ovf_op_valid),
+      .sched_ovf_op            (sched_ovf_op),
+      .ovf_sched_result        (ovf_sched_result),
+      .overflow_sched_owner_s2 (owner_s2),
+      .overflow_sched_levels   (ovf_levels_packed),
+      .overflow_sched_nonempty (ovf_nonempty)
+  );
 
   assign ovf_result = ovf_sched_result;
-
-  // Overflow levels per side
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NumBookSides; s++) ovf_levels_q[s] <= '0;
-    end else if (ovf_result.valid) begin
-      case (ovf_result.kind)
-        OvfUpdate, OvfInsert: begin
-          ovf_levels_q[ovf_result.book_side] <= ovf_levels_q[ovf_result.book_side] +
-              (OvfIdxW + 1)'(ovf_result.created) - (OvfIdxW + 1)'(ovf_result.emptied);
-        end
-        OvfTake: begin
-          ovf_levels_q[ovf_result.book_side] <= ovf_levels_q[ovf_result.book_side] -
-              (OvfIdxW + 1)'(ovf_result.num_levels != '0);
-        end
-        OvfClear: begin
-          ovf_levels_q[{ovf_result.book_side[BookSideW-1:1], SideBid}] <= '0;
-          ovf_levels_q[{ovf_result.book_side[BookSideW-1:1], SideAsk}] <= '0;
-        end
-        default: ;
-      endcase
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Store results, S+5 and S+6
@@ -1636,7 +1560,7 @@ module sdw_sched
       spill_risk[s] = move_busy[s] && !slide_plan_void[s] && anchor_valid_q[s] &&
                       ($signed(slide_plan_key[s]) < $signed(anchor_key_q[s])) &&
                       ((ovf_bound_t'(ovf_sched_occupancy) + ovf_bound_t'(total_q[s]) -
-                        ovf_bound_t'(ovf_levels_q[s]) + ovf_bound_t'(StartedChanges)) >
+                        ovf_bound_t'(ovf_levels_packed[s]) + ovf_bound_t'(StartedChanges)) >
                        ovf_bound_t'(OvfEntries));
     end
     for (int b = 0; b < NumBooks; b++) begin

@@ -135,5 +135,5 @@ bind sdw_sched sdw_sched_refill_sva #(
     .sched_refill_ovf_valid(u_refill.sched_refill_ovf_valid),
     .ovf_flight_valid_q    (u_refill.ovf_flight_valid_q),
     .ovf_flight_ctx_q      (u_refill.ovf_flight_ctx_q),
-    .owner_s0              (owner_s0)
+    .owner_s0              (u_overflow.owner_s0)
 );
