@@ -25,6 +25,12 @@ rtl/sdw_sched_slide.sv
 rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
 rtl/sdw_sched_overflow.sv
+rtl/sdw_sched_total.sv
+rtl/sdw_sched_anchor.sv
+rtl/sdw_sched_stale.sv
+rtl/sdw_sched_block.sv
+rtl/sdw_sched_search.sv
+rtl/sdw_sched_placed.sv
 rtl/sdw_sched.sv
 rtl/sdw_snap_queue.sv
 rtl/sdw_snap.sv

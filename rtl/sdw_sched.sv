@@ -145,8 +145,6 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   logic         [NumBookSides-1:0]            anchor_valid_q;
   key_t         [NumBookSides-1:0]            anchor_key_q;
-  logic         [NumBookSides-1:0]            anchor_valid_d;
-  key_t         [NumBookSides-1:0]            anchor_key_d;
   logic         [NumBookSides-1:0]            anchor_moved_q;
   level_total_t [NumBookSides-1:0]            total_q;
   logic         [NumBookSides-1:0]            ovf_nonempty;
@@ -173,7 +171,6 @@ module sdw_sched
   logic                                       defer_ovf_take;
   logic         [NumBookSides-1:0]            side_sliding;
   logic         [NumBookSides-1:0]            release_wait_q;
-  logic         [NumBookSides-1:0]            release_late;
 
   // ---------------------------------------------------------------------------
   // Refill engine
@@ -215,21 +212,8 @@ module sdw_sched
   logic                          ovf0_s3;
   logic                          ovf1_s3;
 
-  // The tag's top bit marks a search of the slide engine or the snapshot
-  // walk, told apart by the lowest bit. The bits between carry the slide
-  // context.
   localparam int unsigned NumMovers = 4;
   localparam int unsigned MoverW = 2;
-
-  assign refill_found_valid = deep_sched_find_valid_f3 && !deep_sched_find_tag_f3[FindTagW-1];
-  assign slide_found_valid  = deep_sched_find_valid_f3 && deep_sched_find_tag_f3[FindTagW-1] &&
-                              !deep_sched_find_tag_f3[0];
-  assign sched_snap_find_valid_f3     = deep_sched_find_valid_f3 &&
-                                        deep_sched_find_tag_f3[FindTagW-1] &&
-                                        deep_sched_find_tag_f3[0];
-  assign sched_snap_find_num_f3 = deep_sched_find_num_f3;
-  assign sched_snap_find_exhausted_f3 = deep_sched_find_exhausted_f3;
-  assign sched_snap_find_keys_f3 = deep_sched_find_keys_f3;
 
   sdw_sched_refill #(
       .NumContexts(NumContexts),
@@ -302,17 +286,15 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Store location, S+3
   // ---------------------------------------------------------------------------
-  event_t     ev_s3;
-  logic       stale_book_s3;
-  logic       anchor_valid_s3;
-  key_t       anchor_s3;
-  store_loc_e loc0_s3;
-  store_loc_e loc1_s3;
-  logic       wrap_next_s3;
-  logic       sel_anchor_valid_q[       2];
-  key_t       sel_anchor_key_q  [       2];
-  logic       stale_q           [NumBooks];
-  epoch_t     book_epoch_q      [NumBooks];
+  event_t                    ev_s3;
+  logic                      stale_book_s3;
+  logic                      anchor_valid_s3;
+  key_t                      anchor_s3;
+  store_loc_e                loc0_s3;
+  store_loc_e                loc1_s3;
+  logic                      wrap_next_s3;
+  logic       [NumBooks-1:0] stale_q;
+  epoch_t     [NumBooks-1:0] book_epoch_q;
 
   assign ev_s3 = ordtab_sched_event_s3.ev;
   assign event_pass_s3 = ordtab_sched_valid_s3;
@@ -321,20 +303,6 @@ module sdw_sched
   // An error found in S+5 of the previous event of the book drops this event
   // in the same cycle, because the flag is only set at the end of it.
   assign stale_book_s3 = stale_q[ev_s3.book] || wrap_next_s3;
-
-  // The anchor flops were taken in S+2. A switch in this cycle and the
-  // release by the previous event of the side in its S+5 are taken here.
-  always_comb begin
-    anchor_valid_s3 = sel_anchor_valid_q[ordtab_sched_event_s3.side];
-    anchor_s3       = sel_anchor_key_q[ordtab_sched_event_s3.side];
-    if (switch_valid && (switch_side == event_side_s3) && !orphan_q[switch_side]) begin
-      anchor_valid_s3 = 1'b1;
-      anchor_s3       = switch_key;
-    end
-    if ((release_s5 && (release_side_s5 == event_side_s3)) || release_late[event_side_s3]) begin
-      anchor_valid_s3 = 1'b0;
-    end
-  end
 
   // A change deeper than the window whose level still waits as a held write
   // updates that held write, because the overflow store has no entry for it
@@ -1052,100 +1020,55 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Level totals
   // ---------------------------------------------------------------------------
-  // Each side counts its live levels from the ladder results and from the
-  // store results of changes below the ladder.
-  typedef logic signed [2:0] delta_t;
+  logic              empty_s5;
+  logic              defer_total_valid;
+  book_side_t        defer_total_side;
+  logic signed [2:0] defer_total_delta;
 
-  function automatic delta_t store_delta(input logic [1:0] dcount, input count_t count);
-    if ((dcount == 2'b01) && (count == count_t'(1))) return delta_t'(1);
-    if ((dcount == 2'b11) && (count == '0)) return -delta_t'(1);
-    return '0;
-  endfunction
-
-  function automatic level_total_t widen(input delta_t delta);
-    return {{(TotalW - 3) {delta[2]}}, delta};
-  endfunction
-
-  // Only the level flags of the result are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic delta_t ovf_delta(input ovf_result_t result);
-    return delta_t'(result.created) - delta_t'(result.emptied);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  delta_t       delta_s4;
-  delta_t       delta_s5;
-  delta_t       delta_s6;
-  level_total_t total_after_s5;
-  logic         defer_total_valid;
-  book_side_t   defer_total_side;
-  delta_t       defer_total_delta;
-
-  always_comb begin
-    delta_s4 = '0;
-    if (valid_s4 && commit_s4 && !clear_s4) begin
-      if (change0_s4.valid && result_s4.change0.in_ladder) begin
-        delta_s4 = delta_s4 + delta_t'(result_s4.change0.created) -
-                   delta_t'(result_s4.change0.emptied);
-      end
-      if (change1_s4.valid && result_s4.change1.in_ladder) begin
-        delta_s4 = delta_s4 + delta_t'(result_s4.change1.created) -
-                   delta_t'(result_s4.change1.emptied);
-      end
-    end
-
-    delta_s5 = '0;
-    if (valid_s5 && store_a_s5) begin
-      delta_s5 = store_delta(swap_s5 ? dcount1_s5 : dcount0_s5, deep_sched_a_count_s5);
-    end
-    if (ovf_here_s5 && !(ovf_first1_s5 ? in1_s5 : in0_s5)) begin
-      delta_s5 = delta_s5 + ovf_delta(ovf_result);
-    end
-
-    delta_s6 = '0;
-    if (valid_s6 && store_b_s6) begin
-      delta_s6 = store_delta(swap_s6 ? dcount0_s6 : dcount1_s6, deep_sched_b_count_s6);
-    end
-    if (ovf_here_s6 && !in1_s6) begin
-      delta_s6 = delta_s6 + ovf_delta(ovf_result);
-    end
-  end
-
-  assign total_after_s5 = total_q[side_bs_s5] + widen(delta_s5);
-
-  // The side becomes empty with this event, so its anchor goes now. A late
-  // event is a modify, which leaves a level behind. A side emptied while it
-  // slides keeps its anchor until the slide ends, because the engine and the
-  // held and deferred changes of the side are placed against it.
-  logic empty_s5;
-
-  assign empty_s5        = valid_s5 && commit_s5 && !clear_s5 && !late_s5 &&
-                           anchor_valid_q[side_bs_s5] && (total_after_s5 == '0);
-  assign release_s5      = empty_s5 && !side_sliding[side_bs_s5];
-  assign release_side_s5 = side_bs_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      total_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if ((valid_s4 && (side_bs_s4 == book_side_t'(s))) ||
-            (valid_s5 && (side_bs_s5 == book_side_t'(s))) ||
-            (valid_s6 && (side_bs_s6 == book_side_t'(s))) ||
-            (defer_total_valid && (defer_total_side == book_side_t'(s)))) begin
-          total_q[s] <= total_q[s] +
-              widen((valid_s4 && (side_bs_s4 == book_side_t'(s))) ? delta_s4 : delta_t'(0)) +
-              widen((valid_s5 && (side_bs_s5 == book_side_t'(s))) ? delta_s5 : delta_t'(0)) +
-              widen((valid_s6 && (side_bs_s6 == book_side_t'(s))) ? delta_s6 : delta_t'(0)) +
-              widen((defer_total_valid && (defer_total_side == book_side_t'(s))) ?
-                    defer_total_delta : delta_t'(0));
-        end
-        if (valid_s4 && clear_s4 && (side_bs_s4[BookSideW-1:1] == book_t'(s >> 1))) begin
-          total_q[s] <= '0;
-        end
-      end
-    end
-  end
+  sdw_sched_total u_total (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .sched_total_valid_s4       (valid_s4),
+      .sched_total_commit_s4      (commit_s4),
+      .sched_total_clear_s4       (clear_s4),
+      .sched_total_side_s4        (side_bs_s4),
+      .sched_total_change_valid_s4({change1_s4.valid, change0_s4.valid}),
+      .ladder_total_change0_s4    (result_s4.change0),
+      .ladder_total_change1_s4    (result_s4.change1),
+      .sched_total_valid_s5       (valid_s5),
+      .sched_total_store_a_s5     (store_a_s5),
+      .sched_total_swap_s5        (swap_s5),
+      .sched_total_dcount0_s5     (dcount0_s5),
+      .sched_total_dcount1_s5     (dcount1_s5),
+      .deep_total_a_count_s5      (deep_sched_a_count_s5),
+      .sched_total_ovf_here_s5    (ovf_here_s5),
+      .sched_total_ovf_first1_s5  (ovf_first1_s5),
+      .sched_total_in0_s5         (in0_s5),
+      .sched_total_in1_s5         (in1_s5),
+      .sched_total_side_s5        (side_bs_s5),
+      .sched_total_commit_s5      (commit_s5),
+      .sched_total_clear_s5       (clear_s5),
+      .sched_total_late_s5        (late_s5),
+      .sched_total_valid_s6       (valid_s6),
+      .sched_total_store_b_s6     (store_b_s6),
+      .sched_total_swap_s6        (swap_s6),
+      .sched_total_dcount0_s6     (dcount0_s6),
+      .sched_total_dcount1_s6     (dcount1_s6),
+      .deep_total_b_count_s6      (deep_sched_b_count_s6),
+      .sched_total_ovf_here_s6    (ovf_here_s6),
+      .sched_total_in1_s6         (in1_s6),
+      .sched_total_side_s6        (side_bs_s6),
+      .ovf_total_result           (ovf_result),
+      .defer_total_valid          (defer_total_valid),
+      .defer_total_side           (defer_total_side),
+      .defer_total_delta          (defer_total_delta),
+      .sched_total_anchor_valid   (anchor_valid_q),
+      .sched_total_sliding        (side_sliding),
+      .total_sched_levels         (total_q),
+      .total_sched_empty_s5       (empty_s5),
+      .total_sched_release_s5     (release_s5),
+      .total_sched_release_side_s5(release_side_s5)
+  );
 
   // ---------------------------------------------------------------------------
   // Stale flags and requests
@@ -1153,14 +1076,11 @@ module sdw_sched
   // Errors are raised from S+4 to S+6, and by a slide that lost a level. One
   // found after a clear of the book belongs to the old epoch and leaves the
   // flag alone.
-  logic   raise_ladder_s4;
-  logic   raise_a_s5;
-  logic   raise_b_s6;
-  logic   pending_q       [NumBooks];
-  epoch_t pending_epoch_q [NumBooks];
-
-  logic   raise_defer;
-  book_t  raise_defer_book;
+  logic  raise_ladder_s4;
+  logic  raise_a_s5;
+  logic  raise_b_s6;
+  logic  raise_defer;
+  book_t raise_defer_book;
 
   assign raise_ladder_s4 = valid_s4 && wrap_ladder_s4;
   assign raise_a_s5      = valid_s5 && (wrap_a_s5 || ovf_err_s5);
@@ -1170,88 +1090,29 @@ module sdw_sched
   assign raise_defer      = patch_valid && (patch_wrap || patch_full);
   assign raise_defer_book = defer_total_side[BookSideW-1:1];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int b = 0; b < NumBooks; b++) begin
-        stale_q[b]      <= 1'b0;
-        book_epoch_q[b] <= '0;
-      end
-    end else begin
-      for (int b = 0; b < NumBooks; b++) begin
-        if (raise_ladder_s4 && (ev_s4.book == book_t'(b)) && (ev_s4.epoch == book_epoch_q[b])) begin
-          stale_q[b] <= 1'b1;
-        end
-        if (raise_a_s5 && (done_s5.ev.book == book_t'(b)) &&
-            (done_s5.ev.epoch == book_epoch_q[b])) begin
-          stale_q[b] <= 1'b1;
-        end
-        if (raise_b_s6 && (done_s6.ev.book == book_t'(b)) &&
-            (done_s6.ev.epoch == book_epoch_q[b])) begin
-          stale_q[b] <= 1'b1;
-        end
-        if (lost_valid && (lost_book == book_t'(b))) begin
-          stale_q[b] <= 1'b1;
-        end
-        if (raise_defer && (raise_defer_book == book_t'(b))) begin
-          stale_q[b] <= 1'b1;
-        end
-        if (event_pass_s3 && event_clear_s3 && (ev_s3.book == book_t'(b))) begin
-          stale_q[b]      <= 1'b0;
-          book_epoch_q[b] <= ev_s3.epoch;
-        end
-      end
-    end
-  end
-
-  // One request per cycle, lowest book first, and requests of one book merge
-  logic  request_found;
-  book_t request_book;
-
-  always_comb begin
-    request_found = 1'b0;
-    request_book  = '0;
-    for (int b = NumBooks - 1; b >= 0; b--) begin
-      if (pending_q[b]) begin
-        request_found = 1'b1;
-        request_book  = book_t'(b);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int b = 0; b < NumBooks; b++) begin
-        pending_q[b]       <= 1'b0;
-        pending_epoch_q[b] <= '0;
-      end
-      sched_ingress_stale <= '0;
-    end else begin
-      sched_ingress_stale <= '{
-          valid: request_found,
-          book: request_book,
-          epoch: pending_epoch_q[request_book]
-      };
-      for (int b = 0; b < NumBooks; b++) begin
-        if (request_found && (request_book == book_t'(b))) begin
-          pending_q[b] <= 1'b0;
-        end
-        if (raise_ladder_s4 && (ev_s4.book == book_t'(b))) begin
-          pending_q[b]       <= 1'b1;
-          pending_epoch_q[b] <= ev_s4.epoch;
-        end else if (raise_a_s5 && (done_s5.ev.book == book_t'(b))) begin
-          pending_q[b]       <= 1'b1;
-          pending_epoch_q[b] <= done_s5.ev.epoch;
-        end else if (raise_b_s6 && (done_s6.ev.book == book_t'(b))) begin
-          pending_q[b]       <= 1'b1;
-          pending_epoch_q[b] <= done_s6.ev.epoch;
-        end else if ((lost_valid && (lost_book == book_t'(b))) ||
-                     (raise_defer && (raise_defer_book == book_t'(b)))) begin
-          pending_q[b]       <= 1'b1;
-          pending_epoch_q[b] <= book_epoch_q[b];
-        end
-      end
-    end
-  end
+  sdw_sched_stale u_stale (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_stale_raise_s4   (raise_ladder_s4),
+      .sched_stale_book_s4    (ev_s4.book),
+      .sched_stale_epoch_s4   (ev_s4.epoch),
+      .sched_stale_raise_s5   (raise_a_s5),
+      .sched_stale_book_s5    (done_s5.ev.book),
+      .sched_stale_epoch_s5   (done_s5.ev.epoch),
+      .sched_stale_raise_s6   (raise_b_s6),
+      .sched_stale_book_s6    (done_s6.ev.book),
+      .sched_stale_epoch_s6   (done_s6.ev.epoch),
+      .sched_stale_lost_valid (lost_valid),
+      .sched_stale_lost_book  (lost_book),
+      .sched_stale_defer_valid(raise_defer),
+      .sched_stale_defer_book (raise_defer_book),
+      .sched_stale_clear_valid(event_pass_s3 && event_clear_s3),
+      .sched_stale_clear_book (ev_s3.book),
+      .sched_stale_clear_epoch(ev_s3.epoch),
+      .stale_sched_flags      (stale_q),
+      .stale_sched_epoch      (book_epoch_q),
+      .sched_ingress_stale    (sched_ingress_stale)
+  );
 
   // ---------------------------------------------------------------------------
   // Slides
@@ -1259,7 +1120,6 @@ module sdw_sched
   logic       [             6:0] start_history_q;
   logic       [    NumBooks-1:0] book_storing;
   logic       [NumBookSides-1:0] side_unplaced;
-  logic       [    NumBooks-1:0] ladder_low;
   logic                          slide_find_valid;
   logic       [      MoverW-1:0] slide_find_mover;
   book_side_t                    slide_find_side;
@@ -1281,15 +1141,10 @@ module sdw_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_history_q <= '0;
-      slide_read_r1   <= 1'b0;
-      snap_read_r1    <= 1'b0;
     end else begin
       start_history_q <= {start_history_q[5:0], ingress_sched_start_s0};
-      slide_read_r1   <= slide_read_valid;
-      snap_read_r1    <= sched_snap_read_ready;
     end
   end
-
 
   // A side whose slide a clear cancelled gives the slide unit no passes and
   // keeps its anchor there, so the cancelled plan stays what the engine runs
@@ -1462,219 +1317,66 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Ingress blocks
   // ---------------------------------------------------------------------------
-  // A book waits while it has a deferred change, a parked record or a slide
-  // cancelled by its clear. Every book waits while a buffer that the events
-  // already started could fill has fewer free entries than they can take:
-  // three events reach S+4 (S+5 or S+6 for a record) before the block takes
-  // effect, each with at most two changes.
-  localparam int unsigned StartedChanges = 6;
-
-  logic [NumBooks-1:0] book_orphan;
-  logic [NumBooks-1:0] defer_book_busy;
-  logic [ParkIdxW:0]   defer_free;
-  logic                credit_block;
-
-  logic [NumBooks-1:0] book_release_wait;
-  logic [NumBooks-1:0] book_orphan_now;
-  logic [NumBooks-1:0] book_defer_wait;
-  logic [NumBooks-1:0] book_moving_shared;
-  logic                moving_shared;
-
-  // The slide unit keeps one held-back slide for all sides, and only a side
-  // whose context moves can need it. A pass of a moving side whose top leaves
-  // the guard band of the plan is taken to need it until the context ends.
-  // Meanwhile, and while two or more sides move, the books of the other
-  // moving sides start nothing and no other context plans, so that a second
-  // side does not decide a further slide. Events already started can still
-  // do so.
-  localparam key_t GuardLowKey  = key_t'(GuardLow);
-  localparam key_t GuardHighKey = key_t'(GuardHigh);
-
-  side_top_t               risk_top;
-  book_side_t              risk_side;
-  key_t                    risk_distance;
-  logic                    risk_now;
-  logic [NumBookSides-1:0] risk_q;
+  logic [    NumBooks-1:0] defer_book_busy;
+  logic [      ParkIdxW:0] defer_free;
+  logic [    NumBooks-1:0] book_defer_wait;
   logic [NumBookSides-1:0] risk_any;
   logic                    risk_held;
 
-  always_comb begin
-    risk_top      = result_s4.side ? result_s4.ask_top : result_s4.bid_top;
-    risk_side     = book_side(result_s4.book, result_s4.side);
-    risk_distance = risk_top.level.key - slide_plan_key[risk_side];
-    risk_now      = result_s4.valid && result_s4.committed &&
-                    ((result_s4.kind == LadEvent) || (result_s4.kind == LadAppend)) &&
-                    side_moving[risk_side] && risk_top.valid &&
-                    (($signed(risk_distance) < $signed(GuardLowKey)) ||
-                     ($signed(risk_distance) > $signed(GuardHighKey)));
-    risk_any = risk_q;
-    if (risk_now) risk_any[risk_side] = 1'b1;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      risk_q <= '0;
-    end else begin
-      risk_q <= risk_any & side_moving;
-    end
-  end
-
-  assign risk_held     = risk_any != '0;
-  assign moving_shared = ((side_moving & (side_moving - 1'b1)) != '0) || risk_held;
-
-  always_comb begin
-    for (int b = 0; b < NumBooks; b++) begin
-      book_moving_shared[b] = moving_shared &&
-          ((side_moving[book_side(book_t'(b), SideBid)] &&
-            !risk_any[book_side(book_t'(b), SideBid)]) ||
-           (side_moving[book_side(book_t'(b), SideAsk)] &&
-            !risk_any[book_side(book_t'(b), SideAsk)]));
-    end
-  end
-
-  always_comb begin
-    book_orphan_now = '0;
-    if (event_pass_s3 && event_clear_s3 &&
-        (side_sliding[book_side(ev_s3.book, SideBid)] ||
-         side_sliding[book_side(ev_s3.book, SideAsk)])) begin
-      book_orphan_now[ev_s3.book] = 1'b1;
-    end
-    for (int b = 0; b < NumBooks; b++) begin
-      book_orphan[b] = orphan_q[book_side(book_t'(b), SideBid)] ||
-                       orphan_q[book_side(book_t'(b), SideAsk)];
-      book_release_wait[b] = release_wait_q[book_side(book_t'(b), SideBid)] ||
-                             release_wait_q[book_side(book_t'(b), SideAsk)];
-    end
-  end
-
-  // While a better slide of a side could fill the overflow store with its
-  // spill, its book starts nothing, so the book's own creations find the
-  // store full no earlier than in acceptance order.
-  typedef logic [TotalW+1:0] ovf_bound_t;
-
-  logic [NumBookSides-1:0] spill_risk;
-  logic [NumBooks-1:0]     book_spill_risk;
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      spill_risk[s] = move_busy[s] && !slide_plan_void[s] && anchor_valid_q[s] &&
-                      ($signed(slide_plan_key[s]) < $signed(anchor_key_q[s])) &&
-                      ((ovf_bound_t'(ovf_sched_occupancy) + ovf_bound_t'(total_q[s]) -
-                        ovf_bound_t'(ovf_levels_packed[s]) + ovf_bound_t'(StartedChanges)) >
-                       ovf_bound_t'(OvfEntries));
-    end
-    for (int b = 0; b < NumBooks; b++) begin
-      book_spill_risk[b] = spill_risk[book_side(book_t'(b), SideBid)] ||
-                           spill_risk[book_side(book_t'(b), SideAsk)];
-    end
-  end
-
-  assign credit_block = (held_free < HeldFreeW'(StartedChanges)) ||
-                        (defer_free < (ParkIdxW + 1)'(StartedChanges)) ||
-                        (park_free < (ParkIdxW + 1)'(StartedChanges));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_ingress_block <= '0;
-    end else begin
-      sched_ingress_block <= ladder_low | defer_book_busy | book_parked | book_orphan |
-                             book_orphan_now | book_release_wait | book_spill_risk |
-                             book_defer_wait | book_moving_shared |
-                             {NumBooks{credit_block}};
-    end
-  end
+  sdw_sched_block #(
+      .HeldFreeW(HeldFreeW),
+      .ParkIdxW (ParkIdxW)
+  ) u_block (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .ladder_block_result_s4   (result_s4),
+      .sched_block_clear_s3     (event_pass_s3 && event_clear_s3),
+      .sched_block_clear_book_s3(ev_s3.book),
+      .slide_block_plan_void    (slide_plan_void),
+      .slide_block_plan_key     (slide_plan_key),
+      .move_block_busy          (move_busy),
+      .move_block_side_moving   (side_moving),
+      .sched_block_sliding      (side_sliding),
+      .sched_block_orphan       (orphan_q),
+      .anchor_block_release_wait(release_wait_q),
+      .anchor_block_valid       (anchor_valid_q),
+      .anchor_block_key         (anchor_key_q),
+      .ovf_block_occupancy      (ovf_sched_occupancy),
+      .overflow_block_levels    (ovf_levels_packed),
+      .total_block_levels       (total_q),
+      .ladder_block_status      (ladder_sched_status),
+      .held_block_free          (held_free),
+      .defer_block_free         (defer_free),
+      .park_block_free          (park_free),
+      .defer_block_book_busy    (defer_book_busy),
+      .defer_block_book_wait    (book_defer_wait),
+      .park_block_book_parked   (book_parked),
+      .block_sched_risk_any     (risk_any),
+      .block_sched_risk_held    (risk_held),
+      .sched_ingress_block      (sched_ingress_block)
+  );
 
   // ---------------------------------------------------------------------------
-  // Changes placed without the side's target
+  // Events placed against a sliding side
   // ---------------------------------------------------------------------------
-  // Each event from S+3 to S+6 remembers whether its side was sliding when it
-  // was placed. Handing the engine a target, or a new one, makes every event
-  // of the side in those stages count as placed without it. A clear counts
-  // for both sides of its book. A context plans only when its side has none.
-  localparam int unsigned PlacedStages = 4;
-
-  // Per stage, the sides of the book that the event touches without their
-  // target: its own side for an event, both sides for a clear
-  logic       [PlacedStages-1:0]      placed_valid;
-  book_t      [PlacedStages-1:0]      placed_book;
-  logic       [PlacedStages-1:0][1:0] placed_touch;
-  logic       [PlacedStages-1:0][1:0] placed_blind;
-  logic       [PlacedStages-1:1]      placed_valid_q;
-  book_t      [PlacedStages-1:1]      placed_book_q;
-  logic       [PlacedStages-1:1][1:0] placed_touch_q;
-  logic       [PlacedStages-1:1][1:0] placed_blind_q;
-  logic       [PlacedStages-1:0][1:0] placed_retarget;
-
-  always_comb begin
-    placed_valid[0] = event_pass_s3;
-    placed_book[0]  = ev_s3.book;
-    for (int x = 0; x < 2; x++) begin
-      placed_touch[0][x] = event_clear_s3 || (ordtab_sched_event_s3.side == x[0]);
-      placed_blind[0][x] = !move_busy[book_side(ev_s3.book, x[0])];
-    end
-    for (int k = 1; k < PlacedStages; k++) begin
-      placed_valid[k] = placed_valid_q[k];
-      placed_book[k]  = placed_book_q[k];
-      placed_touch[k] = placed_touch_q[k];
-      placed_blind[k] = placed_blind_q[k];
-    end
-    for (int k = 0; k < PlacedStages; k++) begin
-      for (int x = 0; x < 2; x++) begin
-        placed_retarget[k][x] = slide_slow_s6 &&
-                                (slide_side_s6 == book_side(placed_book[k], x[0]));
-      end
-    end
-
-    // A target replaced in this cycle is not planned until the next, and no
-    // side plans while it has deferred changes
-    side_unplaced = (defer_side_busy | (risk_held ? ~risk_any : '0)) & ~side_moving;
-    if (slide_slow_s6) side_unplaced[slide_side_s6] = 1'b1;
-    for (int k = 0; k < PlacedStages; k++) begin
-      for (int x = 0; x < 2; x++) begin
-        if (placed_valid[k] && placed_touch[k][x] &&
-            (placed_blind[k][x] || placed_retarget[k][x])) begin
-          side_unplaced[book_side(placed_book[k], x[0])] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      placed_valid_q <= '0;
-    end else begin
-      placed_valid_q <= placed_valid[PlacedStages-2:0];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int k = 1; k < PlacedStages; k++) begin
-      placed_book_q[k]  <= placed_book[k-1];
-      placed_touch_q[k] <= placed_touch[k-1];
-      placed_blind_q[k] <= placed_blind[k-1] | placed_retarget[k-1];
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Slides cancelled by a clear
-  // ---------------------------------------------------------------------------
-  // From the S+4 of a clear until its side is free, the engine's writes,
-  // summary clears, overflow changes, switch and lost levels for a side of
-  // the book are dropped.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      orphan_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if (event_pass_s3 && event_clear_s3 && (ev_s3.book == book_t'(s >> 1)) &&
-            (slide_busy[s] || move_busy[s])) begin
-          orphan_q[s] <= 1'b1;
-        end else if (!slide_busy[s] && !move_busy[s]) begin
-          orphan_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
+  sdw_sched_placed u_placed (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_placed_valid_s3  (event_pass_s3),
+      .sched_placed_clear_s3  (event_clear_s3),
+      .sched_placed_book_s3   (ev_s3.book),
+      .sched_placed_side_s3   (ordtab_sched_event_s3.side),
+      .slide_placed_slow_s6   (slide_slow_s6),
+      .slide_placed_side_s6   (slide_side_s6),
+      .slide_placed_busy      (slide_busy),
+      .move_placed_busy       (move_busy),
+      .move_placed_side_moving(side_moving),
+      .defer_placed_side_busy (defer_side_busy),
+      .block_placed_risk_any  (risk_any),
+      .block_placed_risk_held (risk_held),
+      .placed_sched_unplaced  (side_unplaced),
+      .placed_sched_orphan    (orphan_q)
+  );
 
   // ---------------------------------------------------------------------------
   // Deferred changes
@@ -1753,25 +1455,6 @@ module sdw_sched
       .defer_sched_free            (defer_free)
   );
 
-  // A book whose ladder runs low while its side holds more levels starts no
-  // event until the refill catches up, so that the events already in flight
-  // still find a level. A slide stops the refill of its side, and a drain
-  // through levels that come back from the overflow store can outrun it.
-  localparam int unsigned LadderLow = 4;
-
-  logic [NumBookSides-1:0] side_low;
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      side_low[s] = !ladder_sched_status[s].horizon_inf &&
-                    (ladder_sched_status[s].count < ladder_count_t'(LadderLow)) &&
-                    (total_q[s] > level_total_t'(ladder_sched_status[s].count));
-    end
-    for (int b = 0; b < NumBooks; b++) begin
-      ladder_low[b] = side_low[book_side(book_t'(b), SideBid)] ||
-          side_low[book_side(book_t'(b), SideAsk)];
-    end
-  end
   assign sched_snap_anchor_valid = anchor_valid_q;
   assign sched_snap_anchor_key   = anchor_key_q;
 
@@ -1800,150 +1483,110 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Find-next and level read ports
   // ---------------------------------------------------------------------------
-  // A walk search uses an even cycle that no refill or slide search takes,
-  // and a walk read a cycle the store, the slide and the refills leave
-  assign sched_snap_find_ready = snap_sched_find_valid && !phase_odd_q && !refill_find_valid &&
-                                 !slide_find_valid;
-  assign sched_snap_read_ready = snap_sched_read_valid && deep_sched_read_grant &&
-                                 !slide_read_valid && !refill_read_valid;
-  assign sched_snap_read_valid_r1 = snap_read_r1 && deep_sched_read_valid_r1;
-  assign sched_snap_read_qty_r1 = deep_sched_read_qty_r1;
-  assign sched_snap_read_count_r1 = deep_sched_read_count_r1;
-
-  always_comb begin
-    sched_deep_find_valid_f0  = refill_find_valid || slide_find_valid || sched_snap_find_ready;
-    sched_deep_find_tag_f0    = {1'b0, refill_find_tag};
-    sched_deep_find_side_f0   = refill_find_side;
-    sched_deep_find_key_f0    = refill_find_key;
-    sched_deep_find_anchor_f0 = refill_find_anchor;
-    sched_deep_find_first_f0  = 1'b0;
-    if (slide_find_valid) begin
-      sched_deep_find_tag_f0    = {1'b1, (CtxW - 1)'(slide_find_mover), 1'b0};
-      sched_deep_find_side_f0   = slide_find_side;
-      sched_deep_find_key_f0    = slide_find_key;
-      sched_deep_find_anchor_f0 = slide_find_anchor;
-      sched_deep_find_first_f0  = slide_find_first;
-    end else if (!refill_find_valid) begin
-      sched_deep_find_tag_f0    = {1'b1, {(CtxW - 1) {1'b0}}, 1'b1};
-      sched_deep_find_side_f0   = snap_sched_find_side;
-      sched_deep_find_key_f0    = snap_sched_find_key;
-      sched_deep_find_anchor_f0 = anchor_key_q[snap_sched_find_side];
-    end
-
-    sched_deep_read_valid   = refill_read_valid || slide_read_valid || snap_sched_read_valid;
-    sched_deep_read_side    = slide_read_valid ? slide_read_side : refill_read_side;
-    sched_deep_read_key     = slide_read_valid ? slide_read_key : refill_read_key;
-    sched_deep_read_forward = slide_read_valid || refill_read_forward;
-    if (!slide_read_valid && !refill_read_valid) begin
-      sched_deep_read_side    = snap_sched_read_side;
-      sched_deep_read_key     = snap_sched_read_key;
-      sched_deep_read_forward = 1'b1;
-    end
-  end
+  sdw_sched_search #(
+      .CtxW    (CtxW),
+      .FindTagW(FindTagW),
+      .MoverW  (MoverW)
+  ) u_search (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_search_phase_odd      (phase_odd_q),
+      .refill_search_find_valid    (refill_find_valid),
+      .refill_search_find_tag      (refill_find_tag),
+      .refill_search_find_side     (refill_find_side),
+      .refill_search_find_key      (refill_find_key),
+      .refill_search_find_anchor   (refill_find_anchor),
+      .move_search_find_valid      (slide_find_valid),
+      .move_search_find_mover      (slide_find_mover),
+      .move_search_find_side       (slide_find_side),
+      .move_search_find_key        (slide_find_key),
+      .move_search_find_anchor     (slide_find_anchor),
+      .move_search_find_first      (slide_find_first),
+      .snap_sched_find_valid       (snap_sched_find_valid),
+      .snap_sched_find_side        (snap_sched_find_side),
+      .snap_sched_find_key         (snap_sched_find_key),
+      .sched_snap_find_ready       (sched_snap_find_ready),
+      .anchor_search_key           (anchor_key_q),
+      .sched_deep_find_valid_f0    (sched_deep_find_valid_f0),
+      .sched_deep_find_tag_f0      (sched_deep_find_tag_f0),
+      .sched_deep_find_side_f0     (sched_deep_find_side_f0),
+      .sched_deep_find_key_f0      (sched_deep_find_key_f0),
+      .sched_deep_find_anchor_f0   (sched_deep_find_anchor_f0),
+      .sched_deep_find_first_f0    (sched_deep_find_first_f0),
+      .deep_sched_find_valid_f3    (deep_sched_find_valid_f3),
+      .deep_sched_find_tag_f3      (deep_sched_find_tag_f3),
+      .deep_sched_find_num_f3      (deep_sched_find_num_f3),
+      .deep_sched_find_exhausted_f3(deep_sched_find_exhausted_f3),
+      .deep_sched_find_keys_f3     (deep_sched_find_keys_f3),
+      .search_refill_found_valid   (refill_found_valid),
+      .search_move_found_valid     (slide_found_valid),
+      .sched_snap_find_valid_f3    (sched_snap_find_valid_f3),
+      .sched_snap_find_num_f3      (sched_snap_find_num_f3),
+      .sched_snap_find_exhausted_f3(sched_snap_find_exhausted_f3),
+      .sched_snap_find_keys_f3     (sched_snap_find_keys_f3),
+      .refill_search_read_valid    (refill_read_valid),
+      .refill_search_read_side     (refill_read_side),
+      .refill_search_read_key      (refill_read_key),
+      .refill_search_read_forward  (refill_read_forward),
+      .move_search_read_valid      (slide_read_valid),
+      .move_search_read_side       (slide_read_side),
+      .move_search_read_key        (slide_read_key),
+      .snap_sched_read_valid       (snap_sched_read_valid),
+      .snap_sched_read_side        (snap_sched_read_side),
+      .snap_sched_read_key         (snap_sched_read_key),
+      .sched_snap_read_ready       (sched_snap_read_ready),
+      .sched_deep_read_valid       (sched_deep_read_valid),
+      .sched_deep_read_side        (sched_deep_read_side),
+      .sched_deep_read_key         (sched_deep_read_key),
+      .sched_deep_read_forward     (sched_deep_read_forward),
+      .deep_sched_read_grant       (deep_sched_read_grant),
+      .deep_sched_read_valid_r1    (deep_sched_read_valid_r1),
+      .deep_sched_read_qty_r1      (deep_sched_read_qty_r1),
+      .deep_sched_read_count_r1    (deep_sched_read_count_r1),
+      .search_move_read_r1         (slide_read_r1),
+      .search_snap_read_r1         (snap_read_r1),
+      .sched_snap_read_valid_r1    (sched_snap_read_valid_r1),
+      .sched_snap_read_qty_r1      (sched_snap_read_qty_r1),
+      .sched_snap_read_count_r1    (sched_snap_read_count_r1)
+  );
 
   // ---------------------------------------------------------------------------
   // Anchors
   // ---------------------------------------------------------------------------
-  logic       anchor_set_s4;
-  key_t       anchor_first_s4;
-  logic       ladder_empty_s4;
-  book_side_t ladder_side_s4;
+  assign side_sliding = slide_busy | move_busy;
 
-  assign side_sliding    = slide_busy | move_busy;
-  assign ladder_empty_s4 = result_s4.valid && (result_s4.kind != LadClear) && result_s4.committed &&
-                           (result_s4.status.count == '0) && result_s4.status.horizon_inf;
-  assign ladder_side_s4  = book_side(result_s4.book, result_s4.side);
-
-  assign anchor_set_s4   = valid_s4 && commit_s4 && !clear_s4 && !anchor_valid_q[side_bs_s4] &&
-                           ((change0_s4.valid && result_s4.change0.created) ||
-                            (change1_s4.valid && result_s4.change1.created));
-  assign anchor_first_s4 = (change0_s4.valid && result_s4.change0.created) ? change0_s4.key :
-                                                                             change1_s4.key;
-
-  always_comb begin
-    anchor_valid_d = anchor_valid_q;
-    anchor_key_d   = anchor_key_q;
-    if (anchor_set_s4) begin
-      anchor_valid_d[side_bs_s4] = 1'b1;
-      anchor_key_d[side_bs_s4]   = anchor_for(anchor_first_s4);
-    end
-    if (switch_valid && !orphan_q[switch_side]) begin
-      anchor_key_d[switch_side] = switch_key;
-    end
-    if (release_s5) begin
-      anchor_valid_d[release_side_s5] = 1'b0;
-    end
-    anchor_valid_d = anchor_valid_d & ~release_late;
-    if (result_s4.valid) begin
-      if (result_s4.kind == LadClear) begin
-        anchor_valid_d[book_side(result_s4.book, SideBid)] = 1'b0;
-        anchor_valid_d[book_side(result_s4.book, SideAsk)] = 1'b0;
-      end else if (ladder_empty_s4 && !side_sliding[ladder_side_s4]) begin
-        anchor_valid_d[ladder_side_s4] = 1'b0;
-      end
-    end
-  end
-
-  // A side that empties while it slides is released once it is free, if it
-  // is still empty then
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      release_late[s] = release_wait_q[s] && !side_sliding[s] && !defer_side_busy[s] &&
-                        !held_busy[s] && (total_q[s] == '0) &&
-                        (ladder_sched_status[s].count == '0) && ladder_sched_status[s].horizon_inf;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_wait_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if ((empty_s5 && side_sliding[s] && (side_bs_s5 == book_side_t'(s))) ||
-            (ladder_empty_s4 && side_sliding[s] && (ladder_side_s4 == book_side_t'(s)))) begin
-          release_wait_q[s] <= 1'b1;
-        end else if (!side_sliding[s] && !defer_side_busy[s] && !held_busy[s]) begin
-          release_wait_q[s] <= 1'b0;
-        end
-        if (valid_s4 && clear_s4 && (side_bs_s4[BookSideW-1:1] == book_t'(s >> 1))) begin
-          release_wait_q[s] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      anchor_valid_q <= '0;
-      anchor_moved_q <= '0;
-    end else begin
-      anchor_valid_q <= anchor_valid_d;
-      for (int s = 0; s < NumBookSides; s++) begin
-        anchor_moved_q[s] <= (anchor_valid_d[s] != anchor_valid_q[s]) ||
-                             (anchor_key_d[s] != anchor_key_q[s]);
-      end
-    end
-  end
-
-  // The anchor key means nothing while its valid bit is clear
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      if ((anchor_set_s4 && (side_bs_s4 == book_side_t'(s))) ||
-          (switch_valid && (switch_side == book_side_t'(s)))) begin
-        anchor_key_q[s] <= anchor_key_d[s];
-      end
-    end
-  end
-
-  // Both anchors of the selected book are taken in S+2, so the location test
-  // in S+3 starts from flops
-  always_ff @(posedge clk) begin
-    if (ordtab_sched_sel_valid_s2) begin
-      for (int s = 0; s < 2; s++) begin
-        sel_anchor_valid_q[s] <= anchor_valid_d[book_side(ordtab_sched_sel_book_s2, s[0])];
-        sel_anchor_key_q[s]   <= anchor_key_d[book_side(ordtab_sched_sel_book_s2, s[0])];
-      end
-    end
-  end
+  sdw_sched_anchor u_anchor (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ordtab_anchor_sel_valid_s2  (ordtab_sched_sel_valid_s2),
+      .ordtab_anchor_sel_book_s2   (ordtab_sched_sel_book_s2),
+      .sched_anchor_sel_side_s3    (ordtab_sched_event_s3.side),
+      .sched_anchor_side_s3        (event_side_s3),
+      .anchor_sched_valid_s3       (anchor_valid_s3),
+      .anchor_sched_key_s3         (anchor_s3),
+      .sched_anchor_valid_s4       (valid_s4),
+      .sched_anchor_commit_s4      (commit_s4),
+      .sched_anchor_clear_s4       (clear_s4),
+      .sched_anchor_side_s4        (side_bs_s4),
+      .sched_anchor_change_s4      ({change1_s4, change0_s4}),
+      .ladder_anchor_result_s4     (result_s4),
+      .sched_anchor_release_s5     (release_s5),
+      .sched_anchor_release_side_s5(release_side_s5),
+      .sched_anchor_empty_s5       (empty_s5),
+      .sched_anchor_side_s5        (side_bs_s5),
+      .slide_anchor_switch_valid   (switch_valid),
+      .slide_anchor_switch_side    (switch_side),
+      .slide_anchor_switch_key     (switch_key),
+      .sched_anchor_orphan         (orphan_q),
+      .sched_anchor_sliding        (side_sliding),
+      .defer_anchor_side_busy      (defer_side_busy),
+      .held_anchor_side_busy       (held_busy),
+      .total_anchor_levels         (total_q),
+      .ladder_anchor_status        (ladder_sched_status),
+      .anchor_sched_valid          (anchor_valid_q),
+      .anchor_sched_key            (anchor_key_q),
+      .anchor_sched_moved          (anchor_moved_q),
+      .anchor_sched_release_wait   (release_wait_q)
+  );
 
 endmodule
