@@ -800,10 +800,10 @@ module sdw_sched
   logic              ovf_here_s5;
   logic              ovf_err_s5;
   logic              valid_s6;
-  event_done_t       done_s6;
+  book_t             book_s6;
+  epoch_t            epoch_s6;
   logic              swap_s6;
   logic              store_b_s6;
-  logic              ovf_b_s6;
   logic              in1_s6;
   logic        [1:0] dcount0_s6;
   logic        [1:0] dcount1_s6;
@@ -817,109 +817,57 @@ module sdw_sched
   logic              park_s5;
   logic        [1:0] patch_s6;
 
-  assign wrap_a_s5 = store_a_s5 && deep_sched_a_wrap_s5;
-  assign ovf_here_s5 = valid_s5 && ovf_a_s5 && (owner_s2 == OwnEvent0);
-  assign ovf_err_s5 = ovf_here_s5 && (ovf_result.full || ovf_result.qty_wrap);
+  sdw_sched_result u_result (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .sched_result_valid_s5     (valid_s5),
+      .sched_result_done_s5      (done_s5),
+      .sched_result_swap_s5      (swap_s5),
+      .sched_result_store_a_s5   (store_a_s5),
+      .sched_result_store_b_s5   (store_b_s5),
+      .sched_result_ovf_a_s5     (ovf_a_s5),
+      .sched_result_ovf_b_s5     (ovf_b_s5),
+      .sched_result_ovf_first1_s5(ovf_first1_s5),
+      .sched_result_in0_s5       (in0_s5),
+      .sched_result_in1_s5       (in1_s5),
+      .sched_result_dcount0_s5   (dcount0_s5),
+      .sched_result_dcount1_s5   (dcount1_s5),
+      .sched_result_side_s5      (side_bs_s5),
+      .slide_result_park_s5      (park_s5),
+      .sched_result_patch_s5     (patch_s5),
+      .overflow_result_owner_s2  (owner_s2),
+      .ovf_sched_result          (ovf_result),
+      .deep_sched_a_qty_s5       (deep_sched_a_qty_s5),
+      .deep_sched_a_count_s5     (deep_sched_a_count_s5),
+      .deep_sched_a_wrap_s5      (deep_sched_a_wrap_s5),
+      .deep_sched_b_qty_s6       (deep_sched_b_qty_s6),
+      .deep_sched_b_count_s6     (deep_sched_b_count_s6),
+      .deep_sched_b_wrap_s6      (deep_sched_b_wrap_s6),
+      .result_sched_wrap_a_s5    (wrap_a_s5),
+      .result_sched_ovf_here_s5  (ovf_here_s5),
+      .result_sched_ovf_err_s5   (ovf_err_s5),
+      .result_sched_late_s5      (late_s5),
+      .result_sched_fill_s5      (done_fill_s5),
+      .result_sched_valid_s6     (valid_s6),
+      .result_sched_swap_s6      (swap_s6),
+      .result_sched_store_b_s6   (store_b_s6),
+      .result_sched_in1_s6       (in1_s6),
+      .result_sched_dcount0_s6   (dcount0_s6),
+      .result_sched_dcount1_s6   (dcount1_s6),
+      .result_sched_side_s6      (side_bs_s6),
+      .result_sched_park_s6      (park_s6),
+      .result_sched_patch_s6     (patch_s6),
+      .result_sched_wrap_b_s6    (wrap_b_s6),
+      .result_sched_ovf_here_s6  (ovf_here_s6),
+      .result_sched_ovf_err_s6   (ovf_err_s6),
+      .result_sched_fill_s6      (done_fill_s6),
+      .result_sched_book_s6      (book_s6),
+      .result_sched_epoch_s6     (epoch_s6)
+  );
+
   assign wrap_next_s3 = valid_s5 && (wrap_a_s5 || ovf_err_s5) &&
                         (done_s5.ev.book == ev_s3.book) &&
                         (done_s5.ev.epoch == book_epoch_q[ev_s3.book]);
-  assign late_s5 = (store_a_s5 && store_b_s5) || ovf_b_s5;
-
-  always_comb begin
-    done_fill_s5 = done_s5;
-    if (store_a_s5) begin
-      if (swap_s5) begin
-        done_fill_s5.change1.qty   = deep_sched_a_qty_s5;
-        done_fill_s5.change1.count = deep_sched_a_count_s5;
-      end else begin
-        done_fill_s5.change0.qty   = deep_sched_a_qty_s5;
-        done_fill_s5.change0.count = deep_sched_a_count_s5;
-      end
-    end
-    if (wrap_a_s5) begin
-      done_fill_s5.ev.stale = 1'b1;
-      done_fill_s5.ev.error = ErrQtyOvf;
-    end
-
-    // A level the event creates and loses to a full store is reported gone
-    if (ovf_here_s5) begin
-      if (ovf_first1_s5) begin
-        if (!in1_s5 || ovf_result.full) begin
-          done_fill_s5.change1.qty   = ovf_result.level0.qty;
-          done_fill_s5.change1.count = ovf_result.level0.count;
-        end
-      end else begin
-        if (!in0_s5 || ovf_result.full) begin
-          done_fill_s5.change0.qty   = ovf_result.level0.qty;
-          done_fill_s5.change0.count = ovf_result.level0.count;
-        end
-      end
-      if (ovf_result.qty_wrap) begin
-        done_fill_s5.ev.stale = 1'b1;
-        done_fill_s5.ev.error = ErrQtyOvf;
-      end else if (ovf_result.full) begin
-        done_fill_s5.ev.stale = 1'b1;
-        if (done_s5.ev.error == ErrNone) done_fill_s5.ev.error = ErrOvfFull;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_s6 <= 1'b0;
-    end else begin
-      valid_s6 <= valid_s5 && late_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s5 && late_s5) begin
-      done_s6    <= done_fill_s5;
-      swap_s6    <= swap_s5;
-      store_b_s6 <= store_b_s5;
-      ovf_b_s6   <= ovf_b_s5;
-      in1_s6     <= in1_s5;
-      dcount0_s6 <= dcount0_s5;
-      dcount1_s6 <= dcount1_s5;
-      side_bs_s6 <= side_bs_s5;
-      park_s6    <= park_s5;
-      patch_s6   <= patch_s5;
-    end
-  end
-
-  assign wrap_b_s6   = valid_s6 && store_b_s6 && deep_sched_b_wrap_s6;
-  assign ovf_here_s6 = valid_s6 && ovf_b_s6 && (owner_s2 == OwnEvent1);
-  assign ovf_err_s6  = ovf_here_s6 && (ovf_result.full || ovf_result.qty_wrap);
-
-  always_comb begin
-    done_fill_s6 = done_s6;
-    if (store_b_s6) begin
-      if (swap_s6) begin
-        done_fill_s6.change0.qty   = deep_sched_b_qty_s6;
-        done_fill_s6.change0.count = deep_sched_b_count_s6;
-      end else begin
-        done_fill_s6.change1.qty   = deep_sched_b_qty_s6;
-        done_fill_s6.change1.count = deep_sched_b_count_s6;
-      end
-    end
-    if (wrap_b_s6) begin
-      done_fill_s6.ev.stale = 1'b1;
-      done_fill_s6.ev.error = ErrQtyOvf;
-    end
-    if (ovf_here_s6) begin
-      if (!in1_s6 || ovf_result.full) begin
-        done_fill_s6.change1.qty   = ovf_result.level0.qty;
-        done_fill_s6.change1.count = ovf_result.level0.count;
-      end
-      if (ovf_result.qty_wrap) begin
-        done_fill_s6.ev.stale = 1'b1;
-        done_fill_s6.ev.error = ErrQtyOvf;
-      end else if (ovf_result.full) begin
-        done_fill_s6.ev.stale = 1'b1;
-        if (done_s6.ev.error == ErrNone) done_fill_s6.ev.error = ErrOvfFull;
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Record output and parking
@@ -1100,8 +1048,8 @@ module sdw_sched
       .sched_stale_book_s5    (done_s5.ev.book),
       .sched_stale_epoch_s5   (done_s5.ev.epoch),
       .sched_stale_raise_s6   (raise_b_s6),
-      .sched_stale_book_s6    (done_s6.ev.book),
-      .sched_stale_epoch_s6   (done_s6.ev.epoch),
+      .sched_stale_book_s6    (book_s6),
+      .sched_stale_epoch_s6   (epoch_s6),
       .sched_stale_lost_valid (lost_valid),
       .sched_stale_lost_book  (lost_book),
       .sched_stale_defer_valid(raise_defer),

@@ -156,11 +156,17 @@ module sdw_sched_total
             (sched_total_valid_s5 && (sched_total_side_s5 == book_side_t'(s))) ||
             (sched_total_valid_s6 && (sched_total_side_s6 == book_side_t'(s))) ||
             (defer_total_valid && (defer_total_side == book_side_t'(s)))) begin
-          total_q[s] <= total_q[s] + widen((sched_total_valid_s4 && (sched_total_side_s4 == book_side_t'(s))) ?
-                    delta_s4 : delta_t'(0)) + widen((sched_total_valid_s5 && (sched_total_side_s5 == book_side_t'(s))) ?
-                    delta_s5 : delta_t'(0)) + widen((sched_total_valid_s6 && (sched_total_side_s6 == book_side_t'(s))) ?
-                    delta_s6 : delta_t'(0)) + widen((defer_total_valid && (defer_total_side == book_side_t'(s))) ?
+          // verilog_format: off
+          total_q[s] <= total_q[s] +
+              widen((sched_total_valid_s4 && (sched_total_side_s4 == book_side_t'(s))) ?
+                    delta_s4 : delta_t'(0)) +
+              widen((sched_total_valid_s5 && (sched_total_side_s5 == book_side_t'(s))) ?
+                    delta_s5 : delta_t'(0)) +
+              widen((sched_total_valid_s6 && (sched_total_side_s6 == book_side_t'(s))) ?
+                    delta_s6 : delta_t'(0)) +
+              widen((defer_total_valid && (defer_total_side == book_side_t'(s))) ?
                     defer_total_delta : delta_t'(0));
+          // verilog_format: on
         end
         if (sched_total_valid_s4 && sched_total_clear_s4 &&
             (sched_total_side_s4[BookSideW-1:1] == book_t'(s >> 1))) begin
