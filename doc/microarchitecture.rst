@@ -454,3 +454,37 @@ planned, and the context waits for it. Held parts land only after the engine
 has let the side go, deferred parts before the side's next engine run and in
 the order of their events, and the three buffers never overflow because of
 their ingress credits.
+
+Scheduler Hierarchy
+===================
+
+``sdw_sched`` keeps the event path from S+3 to S+6: the ladder select and
+pass, the overflow changes of the event, the event record stages and the
+choice between level store, held write and deferred change in S+4. The rest
+of the scheduler is placed in the units listed in the table below, each
+instantiated directly in ``sdw_sched``. The refill engine contains its eight
+refill contexts (``sdw_sched_refill_ctx``), and the move engine its four slide
+contexts (``sdw_sched_move_ctx``).
+
+==============  ======================  =========================================
+Instance        Module                  Content
+==============  ======================  =========================================
+u_refill        sdw_sched_refill        Refill engine
+u_locate        sdw_sched_locate        Store location of the changes in S+3
+u_slots         sdw_sched_slots         Level store slots A and B in S+4
+u_held          sdw_sched_held          Held-write buffer
+u_overflow      sdw_sched_overflow      Overflow port owners, levels per side
+u_result        sdw_sched_result        Store results in the record, S+5, S+6
+u_park          sdw_sched_park          Park buffer of records
+u_total         sdw_sched_total         Live levels per side, release when empty
+u_stale         sdw_sched_stale         Stale flags and requests to ingress
+u_slide         sdw_sched_slide         Slide trigger and fast path
+u_move          sdw_sched_move          Move engine
+u_block         sdw_sched_block         Ingress blocks and credits
+u_placed        sdw_sched_placed        Changes placed without the target, slides
+                                        cancelled by a clear
+u_defer         sdw_sched_defer         Deferred-change queue
+u_search        sdw_sched_search        Find-next and level read port sharing
+u_anchor        sdw_sched_anchor        Anchor registers, anchor in S+3, late
+                                        release
+==============  ======================  =========================================

@@ -304,42 +304,29 @@ module sdw_sched
   // in the same cycle, because the flag is only set at the end of it.
   assign stale_book_s3 = stale_q[ev_s3.book] || wrap_next_s3;
 
-  // A change deeper than the window whose level still waits as a held write
-  // updates that held write, because the overflow store has no entry for it
-  // yet.
-  store_loc_e place0_s3;
-  store_loc_e place1_s3;
+  logic [1:0] moving_s3;
+  logic [1:0] ovf_copy_s3;
+  logic [1:0] defer_hit_s3;
   logic [1:0] held_probe_hit_s3;
 
-  assign place0_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change0.key, anchor_s3);
-  assign place1_s3 = locate(anchor_valid_s3, ordtab_sched_event_s3.change1.key, anchor_s3);
+  sdw_sched_locate u_locate (
+      .sched_locate_anchor_valid_s3(anchor_valid_s3),
+      .sched_locate_anchor_s3      (anchor_s3),
+      .sched_locate_side_s3        (event_side_s3),
+      .sched_locate_key_s3         ({ordtab_sched_event_s3.change1.key,
+                                     ordtab_sched_event_s3.change0.key}),
+      .defer_locate_hit_s3         (defer_hit_s3),
+      .held_locate_hit_s3          (held_probe_hit_s3),
+      .move_locate_busy            (move_busy),
+      .slide_locate_plan_void      (slide_plan_void),
+      .slide_locate_plan_key       (slide_plan_key),
+      .sched_locate_orphan         (orphan_q),
+      .locate_sched_loc0_s3        (loc0_s3),
+      .locate_sched_loc1_s3        (loc1_s3),
+      .locate_sched_moving_s3      (moving_s3),
+      .locate_sched_ovf_copy_s3    (ovf_copy_s3)
+  );
 
-  // A side handed to the move engine is placed against its plan as well. A
-  // change whose store differs under the two is moving, and so is a change of
-  // a key already deferred. Neither takes a store slot or the overflow port.
-  logic       sliding_s3;
-  key_t       plan_s3;
-  store_loc_e planned0_s3;
-  store_loc_e planned1_s3;
-  logic [1:0] moving_s3;
-  logic [1:0] defer_hit_s3;
-
-  assign sliding_s3 = move_busy[event_side_s3] && !slide_plan_void[event_side_s3] &&
-                      anchor_valid_s3 && !orphan_q[event_side_s3];
-  assign plan_s3 = slide_plan_key[event_side_s3];
-  assign planned0_s3 = locate(1'b1, ordtab_sched_event_s3.change0.key, plan_s3);
-  assign planned1_s3 = locate(1'b1, ordtab_sched_event_s3.change1.key, plan_s3);
-  assign moving_s3[0] = sliding_s3 && (planned0_s3 != place0_s3);
-  assign moving_s3[1] = sliding_s3 && (planned1_s3 != place1_s3);
-
-  // A change of a key whose held write still waits goes to that held write,
-  // or is deferred behind it when the ladder cannot give its level
-  always_comb begin
-    loc0_s3 = place0_s3;
-    loc1_s3 = place1_s3;
-    if (moving_s3[0] || defer_hit_s3[0] || held_probe_hit_s3[0]) loc0_s3 = LocHeld;
-    if (moving_s3[1] || defer_hit_s3[1] || held_probe_hit_s3[1]) loc1_s3 = LocHeld;
-  end
   assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3);
 
   // ---------------------------------------------------------------------------
@@ -439,8 +426,7 @@ module sdw_sched
       moving_s4 <= moving_s3;
       defer_hit_s4 <= defer_hit_s3;
       held_hit_s4 <= held_probe_hit_s3;
-      ovf_copy_s4 <= {(planned1_s3 == LocOvf) || ((place1_s3 == LocOvf) && (planned1_s3 != LocHeld)),
-                      (planned0_s3 == LocOvf) || ((place0_s3 == LocOvf) && (planned0_s3 != LocHeld))};
+      ovf_copy_s4 <= ovf_copy_s3;
     end
   end
 
@@ -534,52 +520,53 @@ module sdw_sched
   book_side_t    defer_store_side;
   level_change_t defer_store_change;
   logic          defer_store_take;
-  logic          restore_write;
 
-  // Restore writes of a side whose book was cleared are dropped, while the
-  // engine still sees them taken
-  assign slide_write_take = slide_write_valid && !phase_odd_q && !event_b_s4;
-  assign restore_write = slide_write_take && !orphan_q[slide_write_side];
-  assign defer_store_take = defer_store_valid && !phase_odd_q && !event_b_s4 &&
-                            !slide_write_take;
-  assign drain_take = drain_valid && !phase_odd_q && !event_b_s4 && !slide_write_take &&
-                      !defer_store_take;
-
-  always_comb begin
-    sched_deep_a_valid_s4  = valid_s4 && (clear_s4 || (swap_s4 ? deep1_s4 : deep0_s4));
-    sched_deep_a_clear_s4  = clear_s4;
-    sched_deep_a_side_s4   = side_bs_s4;
-    sched_deep_a_change_s4 = swap_s4 ? change1_s4 : change0_s4;
-    sched_deep_a_store_s4  = swap_s4 ? store1_s4 : store0_s4;
-    sched_deep_a_qty_s4    = swap_s4 ? result_s4.change1.qty : result_s4.change0.qty;
-    sched_deep_a_count_s4  = swap_s4 ? result_s4.change1.count : result_s4.change0.count;
-
-    sched_deep_b_valid_s4  = event_b_s4 || restore_write || defer_store_take || drain_take;
-    sched_deep_b_side_s4   = side_bs_s4;
-    sched_deep_b_change_s4 = swap_s4 ? change0_s4 : change1_s4;
-    sched_deep_b_store_s4  = swap_s4 ? store0_s4 : store1_s4;
-    sched_deep_b_qty_s4    = swap_s4 ? result_s4.change0.qty : result_s4.change1.qty;
-    sched_deep_b_count_s4  = swap_s4 ? result_s4.change0.count : result_s4.change1.count;
-    if (!event_b_s4) begin
-      sched_deep_b_side_s4 = slide_write_take ? slide_write_side : drain_side;
-      sched_deep_b_change_s4 = '{
-          valid: 1'b1,
-          key: slide_write_take ? slide_write_key : drain_key,
-          dqty: '0,
-          dcount: 2'b00
-      };
-      sched_deep_b_store_s4 = 1'b0;
-      sched_deep_b_qty_s4 = slide_write_take ? slide_write_qty : drain_qty;
-      sched_deep_b_count_s4 = slide_write_take ? slide_write_count : drain_count;
-      // A deferred change reads, changes and writes its level like the
-      // second change of a modify
-      if (defer_store_take) begin
-        sched_deep_b_side_s4   = defer_store_side;
-        sched_deep_b_change_s4 = defer_store_change;
-        sched_deep_b_store_s4  = 1'b1;
-      end
-    end
-  end
+  sdw_sched_slots u_slots (
+      .sched_slots_phase_odd   (phase_odd_q),
+      .sched_slots_valid_s4    (valid_s4),
+      .sched_slots_clear_s4    (clear_s4),
+      .sched_slots_side_s4     (side_bs_s4),
+      .sched_slots_change0_s4  (change0_s4),
+      .sched_slots_change1_s4  (change1_s4),
+      .ladder_slots_change0_s4 (result_s4.change0),
+      .ladder_slots_change1_s4 (result_s4.change1),
+      .sched_slots_swap_s4     (swap_s4),
+      .sched_slots_deep0_s4    (deep0_s4),
+      .sched_slots_deep1_s4    (deep1_s4),
+      .sched_slots_store0_s4   (store0_s4),
+      .sched_slots_store1_s4   (store1_s4),
+      .sched_slots_event_b_s4  (event_b_s4),
+      .move_slots_write_valid  (slide_write_valid),
+      .move_slots_write_side   (slide_write_side),
+      .move_slots_write_key    (slide_write_key),
+      .move_slots_write_qty    (slide_write_qty),
+      .move_slots_write_count  (slide_write_count),
+      .slots_move_write_take   (slide_write_take),
+      .sched_slots_orphan      (orphan_q),
+      .defer_slots_store_valid (defer_store_valid),
+      .defer_slots_store_side  (defer_store_side),
+      .defer_slots_store_change(defer_store_change),
+      .slots_defer_store_take  (defer_store_take),
+      .held_slots_drain_valid  (drain_valid),
+      .held_slots_drain_side   (drain_side),
+      .held_slots_drain_key    (drain_key),
+      .held_slots_drain_qty    (drain_qty),
+      .held_slots_drain_count  (drain_count),
+      .slots_held_drain_take   (drain_take),
+      .sched_deep_a_valid_s4   (sched_deep_a_valid_s4),
+      .sched_deep_a_clear_s4   (sched_deep_a_clear_s4),
+      .sched_deep_a_side_s4    (sched_deep_a_side_s4),
+      .sched_deep_a_change_s4  (sched_deep_a_change_s4),
+      .sched_deep_a_store_s4   (sched_deep_a_store_s4),
+      .sched_deep_a_qty_s4     (sched_deep_a_qty_s4),
+      .sched_deep_a_count_s4   (sched_deep_a_count_s4),
+      .sched_deep_b_valid_s4   (sched_deep_b_valid_s4),
+      .sched_deep_b_side_s4    (sched_deep_b_side_s4),
+      .sched_deep_b_change_s4  (sched_deep_b_change_s4),
+      .sched_deep_b_store_s4   (sched_deep_b_store_s4),
+      .sched_deep_b_qty_s4     (sched_deep_b_qty_s4),
+      .sched_deep_b_count_s4   (sched_deep_b_count_s4)
+  );
 
   // ---------------------------------------------------------------------------
   // Held writes
@@ -1084,7 +1071,6 @@ module sdw_sched
   logic                          move_clear_valid;
   book_side_t                    move_switch_side;
   key_t                          move_switch_key;
-
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
