@@ -80,6 +80,7 @@ module sdw_sched_total
     return {{(TotalW - 3) {delta[2]}}, delta};
   endfunction
 
+  // Only the level flags of the result are read
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic delta_t ovf_delta(input ovf_result_t result);
     return delta_t'(result.created) - delta_t'(result.emptied);
@@ -95,6 +96,8 @@ module sdw_sched_total
   // ---------------------------------------------------------------------------
   // Deltas per stage
   // ---------------------------------------------------------------------------
+  // Each side counts its live levels from the ladder results and from the
+  // store results of changes below the ladder.
   always_comb begin
     delta_s4 = '0;
     if (sched_total_valid_s4 && sched_total_commit_s4 && !sched_total_clear_s4) begin
