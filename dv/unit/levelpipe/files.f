@@ -12,6 +12,16 @@ rtl/sdw_sched_defer.sv
 rtl/sdw_sched_slide.sv
 rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
+rtl/sdw_sched_overflow.sv
+rtl/sdw_sched_total.sv
+rtl/sdw_sched_anchor.sv
+rtl/sdw_sched_stale.sv
+rtl/sdw_sched_block.sv
+rtl/sdw_sched_search.sv
+rtl/sdw_sched_placed.sv
+rtl/sdw_sched_result.sv
+rtl/sdw_sched_locate.sv
+rtl/sdw_sched_slots.sv
 rtl/sdw_sched.sv
 rtl/sdw_ladder_pass.sv
 rtl/sdw_ladder.sv
