@@ -207,21 +207,20 @@ reasoning or by a probe. Each line gives the reason.
        clear cancels a spill that the model counts, which is not traced. The occupancy always equals the model's. The specification
        has not decided which order the high water follows.
    * - K19
-     - ``sdw_sched.sv`` holds more than 600 lines of logic (2,027 lines), and
-       ``sdw_sched_refill.sv``, ``sdw_sched_refill_ctx.sv``, ``sdw_snap.sv``
-       and ``sdw_ordtab.sv`` are near that size.
-     - The event path, the overflow port, the level totals, the stale
-       requests, the anchors, the placement of changes during a slide and the
-       ingress credits are in one module. The slide trigger, the move engine
-       and its contexts, held writes, deferred changes and parked records are
-       already split out.
+     - ``sdw_sched.sv`` is 1,526 lines long, of which 572 are logic.
+     - The rest is its port list and the named connections of its 16 unit
+       instances. By the same count (lines after the port list that are not
+       blank, comments or port connections), ``sdw_sched_refill.sv`` has 437,
+       ``sdw_sched_refill_ctx.sv`` 451, ``sdw_snap.sv`` 422 and
+       ``sdw_ordtab.sv`` 473.
    * - K20
      - The walk's window search starts strictly after the anchor key.
-     - Find-next cannot search from a key before the window. A level lies at
-       the anchor key only as the touch, between the event that creates it and
-       that event's slide. The walk waits out slides and starts its first
-       search at least 4 cycles after SNAP_BEGIN, so a level missed this way
-       was created during the walk, which the record rules allow.
+     - The walk's find-next requests carry no ``first`` flag, and its first
+       search starts at the anchor key. A level lies at the anchor key only as
+       the touch, between the event that creates it and that event's slide.
+       The walk waits out slides and starts its first search at least 4
+       cycles after SNAP_BEGIN, so a level missed this way was created during
+       the walk, which the record rules allow.
    * - K21
      - A book cleared often under full-rate traffic holds the input.
      - In ``many_clears`` (40 clears of book 1 in 161,917 events) the input
