@@ -206,13 +206,6 @@ reasoning or by a probe. Each line gives the reason.
        one phase). ``slide_corners`` reads 8 against 9, perhaps because a
        clear cancels a spill that the model counts, which is not traced. The occupancy always equals the model's. The specification
        has not decided which order the high water follows.
-   * - K19
-     - ``sdw_sched.sv`` is 1,526 lines long, of which 572 are logic.
-     - The rest is its port list and the named connections of its 16 unit
-       instances. By the same count (lines after the port list that are not
-       blank, comments or port connections), ``sdw_sched_refill.sv`` has 437,
-       ``sdw_sched_refill_ctx.sv`` 451, ``sdw_snap.sv`` 422 and
-       ``sdw_ordtab.sv`` 473.
    * - K20
      - The walk's window search starts strictly after the anchor key.
      - The walk's find-next requests carry no ``first`` flag, and its first
