@@ -45,11 +45,53 @@ module sdw_deep_find
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic leaf_word_t first_word(input leaf_bits_t bits);
-    first_word = '0;
-    for (int i = LeafBits - 1; i >= 0; i--) begin
-      if (bits[i]) first_word = leaf_word_t'(i);
+  // Bits whose index has bit b set, for the one-hot to binary encode
+  function automatic leaf_bits_t [LeafBitW-1:0] index_masks();
+    leaf_bits_t [LeafBitW-1:0] masks;
+    leaf_word_t                index;
+    for (int i = 0; i < LeafBits; i++) begin
+      index = leaf_word_t'(i);
+      for (int b = 0; b < LeafBitW; b++) begin
+        masks[b][i] = index[b];
+      end
     end
+    return masks;
+  endfunction
+
+  localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
+
+  // Index of the lowest set bit. The bit is isolated by a two's complement
+  // and then encoded, which keeps the depth to the log of the word width.
+  function automatic leaf_word_t first_word(input leaf_bits_t bits);
+    leaf_bits_t lowest;
+    first_word = '0;
+    lowest = bits & (~bits + leaf_bits_t'(1));
+    if (bits != '0) begin
+      for (int b = 0; b < LeafBitW; b++) begin
+        first_word[b] = |(lowest & IndexMask[b]);
+      end
+    end
+  endfunction
+
+  // Whether a word has two or more bits set, reduced as a tree of pairs
+  function automatic logic several_bits(input leaf_bits_t bits);
+    leaf_bits_t any;
+    leaf_bits_t several;
+    leaf_bits_t any_next;
+    leaf_bits_t several_next;
+    any     = bits;
+    several = '0;
+    for (int l = 0; l < LeafBitW; l++) begin
+      any_next     = '0;
+      several_next = '0;
+      for (int i = 0; i < (LeafBits >> (l + 1)); i++) begin
+        any_next[i]     = any[2*i] | any[2*i+1];
+        several_next[i] = several[2*i] | several[2*i+1] | (any[2*i] & any[2*i+1]);
+      end
+      any     = any_next;
+      several = several_next;
+    end
+    return several[0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -60,12 +102,19 @@ module sdw_deep_find
   logic       below_f0;
   logic       outside_f0;
   logic       first_f0;
+  slot_t      inside_rel_f0;
   slot_t      start_rel_f0;
   leaf_bits_t summary_f0;
   leaf_bits_t rel_summary_f0;
-  leaf_bits_t after_f0;
-  leaf_bits_t after_rest_f0;
+  leaf_bits_t after_inside_f0;
+  leaf_bits_t after_below_f0;
+  leaf_word_t next_inside_f0;
+  leaf_word_t next_below_f0;
+  logic       several_inside_f0;
+  logic       several_below_f0;
+  logic       next_valid_f0;
   leaf_word_t next_rel_f0;
+  logic       beyond_f0;
 
   // A start key better than the window searches the whole window, and one at
   // or past its last key finds nothing. A slide can leave a refill's search
@@ -75,19 +124,28 @@ module sdw_deep_find
   assign below_f0 = offset_f0[KeyW-1];
   assign outside_f0 = !below_f0 && (offset_f0[KeyW-2:SlotW] != '0);
   assign first_f0 = sched_find_first_f0 || below_f0;
-  assign start_rel_f0   = below_f0 ? '0 :
-                          (sched_find_key_f0[SlotW-1:0] - sched_find_anchor_f0[SlotW-1:0]);
+  assign inside_rel_f0 = sched_find_key_f0[SlotW-1:0] - sched_find_anchor_f0[SlotW-1:0];
+  assign start_rel_f0 = below_f0 ? '0 : inside_rel_f0;
   assign summary_f0 = deep_find_summary[sched_find_side_f0];
 
+  // Scan the summary for a start inside the window and for one below it, and
+  // let the full-width compare pick the result at the F1 register. The
+  // 33-bit subtraction then runs beside the scan instead of ahead of it.
   always_comb begin
     for (int j = 0; j < LeafBits; j++) begin
       rel_summary_f0[j] = summary_f0[leaf_word_t'(j)+anchor_word_f0];
-      after_f0[j]       = rel_summary_f0[j] && !outside_f0 &&
-                          (leaf_word_t'(j) > start_rel_f0[SlotW-1:LeafBitW]);
+      after_inside_f0[j] = rel_summary_f0[j] && (leaf_word_t'(j) > inside_rel_f0[SlotW-1:LeafBitW]);
+      after_below_f0[j] = rel_summary_f0[j] && (j != 0);
     end
-    next_rel_f0   = first_word(after_f0);
-    after_rest_f0 = after_f0 & ~(leaf_bits_t'(1) << next_rel_f0);
+    next_inside_f0    = first_word(after_inside_f0);
+    next_below_f0     = first_word(after_below_f0);
+    several_inside_f0 = several_bits(after_inside_f0);
+    several_below_f0  = several_bits(after_below_f0);
   end
+
+  assign next_valid_f0 = !outside_f0 && (below_f0 ? |after_below_f0 : |after_inside_f0);
+  assign next_rel_f0 = below_f0 ? next_below_f0 : next_inside_f0;
+  assign beyond_f0 = !outside_f0 && (below_f0 ? several_below_f0 : several_inside_f0);
 
   logic                  valid_f1;
   logic       [TagW-1:0] tag_f1;
@@ -114,9 +172,9 @@ module sdw_deep_find
       side_f1       <= sched_find_side_f0;
       anchor_f1     <= sched_find_anchor_f0;
       start_rel_f1  <= start_rel_f0;
-      next_valid_f1 <= |after_f0;
+      next_valid_f1 <= next_valid_f0;
       next_rel_f1   <= next_rel_f0;
-      beyond_f1     <= |after_rest_f0;
+      beyond_f1     <= beyond_f0;
       first_f1      <= first_f0;
       outside_f1    <= outside_f0;
     end
@@ -222,21 +280,6 @@ module sdw_deep_find
     end
     return sum;
   endfunction
-
-  // Bits whose index has bit b set, for the one-hot to binary encode
-  function automatic leaf_bits_t [LeafBitW-1:0] index_masks();
-    leaf_bits_t [LeafBitW-1:0] masks;
-    leaf_word_t                index;
-    for (int i = 0; i < LeafBits; i++) begin
-      index = leaf_word_t'(i);
-      for (int b = 0; b < LeafBitW; b++) begin
-        masks[b][i] = index[b];
-      end
-    end
-    return masks;
-  endfunction
-
-  localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
 
   // First four set bits of a word, and whether any bit follows them. The
   // rank of every bit comes from a parallel prefix count, so the depth grows
