@@ -44,6 +44,11 @@ declare -A seeds=(
   [held_many]=32
   [slide_many_sides]=33
   [slide_flow_rate]=34
+  [clear_behind_defer]=35
+  [defer_errors]=36
+  [held_drop]=37
+  [double_loss]=38
+  [slide_refill]=39
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
@@ -51,6 +56,7 @@ order+=" snapshot sliding_cases ovf_recovery"
 order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
 order+=" empty_ladder window_empty modify_window deep_refill"
 order+=" slide_dr1 slide_dr5 held_many slide_many_sides slide_flow_rate"
+order+=" clear_behind_defer defer_errors held_drop double_loss slide_refill"
 tests=${TESTS:-$order}
 
 cd "$root"

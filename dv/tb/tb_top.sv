@@ -918,6 +918,7 @@ module tb_top;
   `include "tests_slide.svh"
   `include "tests_window.svh"
   `include "tests_flow.svh"
+  `include "tests_hazard.svh"
 
   initial begin
     longint events;
@@ -1058,6 +1059,11 @@ module tb_top;
       "held_many":        test_held_many();
       "slide_many_sides": test_slide_many_sides();
       "slide_flow_rate":  test_slide_flow_rate(events > 0 ? events : 100_000);
+      "clear_behind_defer": test_clear_behind_defer();
+      "defer_errors":       test_defer_errors();
+      "held_drop":          test_held_drop();
+      "double_loss":        test_double_loss();
+      "slide_refill":       test_slide_refill();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
