@@ -206,6 +206,7 @@ package sdw_tb_pkg;
     int unsigned seed;
     bit          check_latency;
     bit          print_latency;
+    int          report_limit;
     int          failures;
     int          max_latency;
     longint      records;
@@ -243,6 +244,7 @@ package sdw_tb_pkg;
       check_latency = 1'b1;
       print_latency = 1'b0;
       check_slides  = 1'b0;
+      if (!$value$plusargs("report_limit=%d", report_limit)) report_limit = CaseReportLimit;
       flush();
       failures      = 0;
       max_latency   = 0;
@@ -294,7 +296,7 @@ package sdw_tb_pkg;
 
     function void fail(string reason);
       failures++;
-      if (failures <= CaseReportLimit) $display("FAIL seed=%0d %s", seed, reason);
+      if (failures <= report_limit) $display("FAIL seed=%0d %s", seed, reason);
     endfunction
 
     // Model step on every accepted input beat
@@ -433,7 +435,7 @@ package sdw_tb_pkg;
 
     function void report_case(string reason, expect_t entry, bit [BeatW-1:0] actual[$]);
       failures++;
-      if (failures > CaseReportLimit) return;
+      if (failures > report_limit) return;
       $display("FAIL seed=%0d event=%0d book=%0d %s", seed, entry.index,
                entry.event_beat[11:8], reason);
       $display("  event    %h  %s", entry.event_beat, describe_event(entry.event_beat));
@@ -467,7 +469,7 @@ package sdw_tb_pkg;
       if (!same) begin
         mismatches++;
         report_case("record mismatch", entry, beats);
-        if (failures <= CaseReportLimit)
+        if (failures <= report_limit)
           $display("  accepted at cycle %0d, beat 0 valid at cycle %0d", entry.accept_cycle,
                    first_valid_cycle);
       end

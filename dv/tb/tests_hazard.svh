@@ -7,7 +7,6 @@ localparam int     HazardStore      = 14;
 localparam longint HazardTrigger    = -260;
 localparam longint HazardSpillFirst = 3460;
 localparam longint HazardNewLevel   = 3900;
-localparam int     HazardStoreFill  = 176;
 
 // -----------------------------------------------------------------------------
 // Shared helpers
@@ -54,6 +53,43 @@ function automatic void hazard_tail(int book, int side);
   key_add(book, 1 - side, 213, flow_anchor(book, 1 - side) + 341, 2);
 endfunction
 
+// -----------------------------------------------------------------------------
+// Phase process
+// -----------------------------------------------------------------------------
+// Every task call is inlined into the coroutine of the test process, so the
+// phase checks and the closing snapshots run in a process of their own, as
+// the APB accesses do, and a test step only hands over its request.
+localparam int PhaseCheck  = 0;
+localparam int PhaseFinish = 1;
+
+bit    phase_pending = 1'b0;
+int    phase_kind;
+string phase_test;
+string phase_name;
+
+initial begin
+  int books[$];
+  forever begin
+    wait (phase_pending);
+    if (phase_kind == PhaseCheck) begin
+      window_phase(phase_test, phase_name);
+    end else begin
+      flow_list(books, 0, NumBooks);
+      flow_snapshots(books, phase_name);
+      slide_test_end();
+    end
+    phase_pending = 1'b0;
+  end
+end
+
+task automatic hazard_phase(string test, string phase, int kind = PhaseCheck);
+  phase_test    = test;
+  phase_name    = phase;
+  phase_kind    = kind;
+  phase_pending = 1'b1;
+  wait (!phase_pending);
+endtask
+
 // Data-path tests check records, registers and snapshots. A record parked
 // behind a deferred change has no latency bound, and the scoreboard cannot
 // tell those records apart, so latency is printed but not checked.
@@ -66,14 +102,11 @@ task automatic hazard_begin(string test);
   flow_build_side(HazardFiller, 0, 3, none);
   flow_build_side(HazardFiller, 1, 3, none);
   restart(SourceDirected, 0, 0, 0);
-  window_phase(test, "filler book built");
+  hazard_phase(test, "filler book built");
 endtask
 
 task automatic hazard_end(string test);
-  int books[$];
-  flow_list(books, 0, NumBooks);
-  flow_snapshots(books, "every book");
-  slide_test_end();
+  hazard_phase(test, "every book", PhaseFinish);
   $display("INFO %s: %0d records, %0d differ from the model, max latency %0d cycles, %0d cycles with s_axis_tready low and a beat offered",
            test, scoreboard.records, scoreboard.mismatches, scoreboard.max_latency, input_stalls);
   if (scoreboard.outstanding() != 0) fail($sformatf("%0d records never came", scoreboard.outstanding()));
@@ -103,7 +136,8 @@ function automatic void clear_defer_round(int book, int side, int spacing, int g
     0:       key_modify(book, side, 103, hazard_spill_key(book, side, 3), 55);
     1:       key_add(book, side, 201, hazard_spill_key(book, side, 5), 6);
     2:       key_delete(book, side, 107);
-    default: key_add(book, side, 202, a + HazardNewLevel, 8);
+    3:       key_add(book, side, 202, a + HazardNewLevel, 8);
+    default: key_execute(book, side, 109, 5);
   endcase
 
   hazard_filler(gap);
@@ -120,11 +154,11 @@ task automatic test_clear_behind_defer();
   for (int spacing = 1; spacing <= 2; spacing++) begin
     for (int side = 0; side < 2; side++)
       for (int gap = 0; gap < 3; gap++)
-        for (int variant = 0; variant < 4; variant++) begin
+        for (int variant = 0; variant < 5; variant++) begin
           clear_defer_round(round % 12, side, spacing, gap, variant);
           round++;
         end
-    window_phase(test, $sformatf("%0d rounds, change %0d cycles behind the trigger", round, 2 * spacing + 2));
+    hazard_phase(test, $sformatf("%0d rounds, change %0d cycles behind the trigger", round, 2 * spacing + 2));
   end
   hazard_end(test);
   if (scoreboard.model_large_moves < round) fail("the triggers did not spill their levels");
@@ -163,21 +197,21 @@ task automatic test_defer_errors();
 
   hazard_begin(test);
   for (int book = 0; book < 4; book++) wrap_round(book, book % 2, 1 + book / 2, 1'b0);
-  window_phase(test, "adds that wrap a moved level");
+  hazard_phase(test, "adds that wrap a moved level");
   for (int book = 4; book < 8; book++) wrap_round(book, book % 2, 1 + (book - 4) / 2, 1'b1);
-  window_phase(test, "modifies that wrap a moved level");
+  hazard_phase(test, "modifies that wrap a moved level");
   $display("INFO %s: ERR_QTY_OVF %0d, stale 0x%04h", test, sdw_model_err_count(ErrQtyOvf), model_stale_bits());
   for (int book = 0; book < 8; book++) sc_clear(book);
-  window_phase(test, "wrapped books cleared");
+  hazard_phase(test, "wrapped books cleared");
 
   hazard_fill_store(OvfEntries - 40);
-  window_phase(test, "overflow store filled to 216 levels");
+  hazard_phase(test, "overflow store filled to 216 levels");
   for (int round = 0; round < 6; round++) begin
     full_round(8 + round % 6, round % 2, round / 2);
-    window_phase(test, $sformatf("full-store round %0d", round));
+    hazard_phase(test, $sformatf("full-store round %0d", round));
     sc_clear(8 + round % 6);
   end
-  window_phase(test, "full-store books cleared");
+  hazard_phase(test, "full-store books cleared");
   $display("INFO %s: ERR_OVF_FULL %0d, stale 0x%04h", test, sdw_model_err_count(ErrOvfFull), model_stale_bits());
   if (sdw_model_err_count(ErrQtyOvf) < 8 || sdw_model_err_count(ErrOvfFull) < 6)
     fail("the deferred changes did not raise the intended errors");
@@ -187,19 +221,31 @@ endtask
 // -----------------------------------------------------------------------------
 // Held level pushed out of the ladder
 // -----------------------------------------------------------------------------
-// The add at a - 100 is better than the window under the old anchor and is
-// held. Adds at 34 keys between the touch and it push it out of the ladder,
-// then the level is changed again. The held-write buffer admits about ten
-// entries before every book is blocked, so some of these events may start
-// only after the slide.
-function automatic void held_drop_round(int book, int side, int variant);
+// A spill of 90 levels keeps the first slide running for some 300 cycles. The
+// add at a - 100 lies in [a - 640, a) and is held. In late rounds an add at
+// a - 1,500 makes a second slide wait behind the first, and 150 filler slots
+// let the first slide end before 34 adds between a - 640 and the held price
+// push it out of the ladder. Early rounds add those levels at once, between
+// the touch and the held price. The held level is then changed below the
+// ladder.
+function automatic void held_drop_round(int book, int side, int variant, bit late);
   longint a = flow_anchor(book, side);
   longint held = a - 100;
+  longint offsets[$];
+  longint none[$];
 
-  hazard_build(book, side, 33, 60);
+  for (int i = 0; i < 90; i++) offsets.push_back(HazardSpillFirst + 7 * i);
+  flow_build_side(book, side, 33, offsets);
+  flow_build_side(book, 1 - side, 3, none);
+  hazard_filler(4);
+
   hazard_trigger(book, side);
   key_add(book, side, 201, held, 7);
-  for (int i = 0; i < LadderDepth; i++) key_add(book, side, 210 + i, a - 250 + i, 3);
+  if (late) begin
+    key_add(book, side, 204, a - 1500, 9);
+    hazard_filler(150);
+  end
+  for (int i = 0; i < LadderDepth; i++) key_add(book, side, 210 + i, (late ? a - 600 : a - 250) + i, 3);
 
   case (variant)
     0:       key_modify(book, side, 201, held, 19);
@@ -212,63 +258,86 @@ function automatic void held_drop_round(int book, int side, int variant);
   // Bring the level back to the top, so records show it
   for (int i = 0; i < LadderDepth; i++) key_delete(book, side, 210 + i);
   key_delete(book, side, 200);
+  if (late) key_delete(book, side, 204);
 endfunction
 
 task automatic test_held_drop();
   string test = "held_drop";
+  int    round = 0;
+
   hazard_begin(test);
-  for (int book = 0; book < 8; book++) held_drop_round(book, book % 2, book / 2);
-  window_phase(test, "held levels pushed out of the ladder and changed");
+  for (int late = 0; late < 2; late++)
+    for (int side = 0; side < 2; side++)
+      for (int variant = 0; variant < 4; variant++) begin
+        held_drop_round(round % 14, side, variant, late != 0);
+        hazard_phase(test, $sformatf("round %0d, side %0d, change %0d, second slide %0d", round, side, variant, late));
+        sc_clear(round % 14);
+        round++;
+      end
+  hazard_phase(test, "every round cleared");
   hazard_end(test);
-  if (scoreboard.model_large_moves < 8) fail("the triggers did not spill their levels");
+  if (scoreboard.model_large_moves < round) fail("the triggers did not spill their levels");
   window_summary(test);
 endtask
 
 // -----------------------------------------------------------------------------
 // Two lost levels in one cycle
 // -----------------------------------------------------------------------------
-// The overflow store holds 176 levels of book 14. Book x spills n levels and
-// book y 80 - n, which fills it. Book x then creates a level in a moved word
-// (deferred, lost) while book y holds a new touch at a - 300 and slides 5,000
-// ticks better, so the held level ends beyond the window with no entry left.
-// The spill sizes shift the apply of the deferred change against the insert
-// of the held level from round to round.
-function automatic void double_loss_round(int x, int y, int spill_x, int lead);
-  longint a_x = flow_anchor(x, 1);
-  longint a_y = flow_anchor(y, 1);
+// The overflow store is full before every round, so each level that needs an
+// entry is lost whatever the timing. Book x slides 4,968 ticks better and
+// moves its 5 levels out (lost), then holds a level at a - 968 that the slide
+// leaves beyond the window, so its insert is lost too. Book y slides 268
+// ticks better with nothing to spill and creates a level at b + 3,982, which
+// the slide hands to the overflow store (deferred, lost). Book y starts 0 to
+// 40 cycles after book x, so the two losses meet in some round.
+function automatic void double_loss_round(int x, int y, int offset);
+  longint a = flow_anchor(x, 1);
+  longint b = flow_anchor(y, 1);
+  longint x_offsets[$] = '{1032, 2032};
+  longint none[$];
+  int     slot = 0;
 
-  hazard_build(x, 1, 39, spill_x);
-  hazard_build(y, 1, 33, 80 - spill_x);
-  hazard_filler(4);
+  flow_build_side(x, 1, 0, x_offsets);
+  key_add(x, 1, 1, a + 342, 10);
+  key_add(x, 1, 2, a + 432, 10);
+  flow_build_side(y, 1, 9, none);
+  hazard_filler(8);
 
-  hazard_trigger(x, 1);
-  hazard_filler(lead);
-  hazard_trigger(y, 1);
-  key_add(x, 1, 202, a_x + HazardNewLevel, 8);
-  key_add(y, 1, 201, a_y - 300, 7);
-  key_add(y, 1, 202, a_y - 5000, 9);
+  while (slot < 3 || slot < offset + 2) begin
+    if (slot == 0) key_add(x, 1, 200, a - 4968, 7);
+    if (slot == 1) key_add(x, 1, 201, a + 382, 3);
+    if (slot == 2) key_add(x, 1, 202, a - 968, 5);
+    if (slot == offset) key_add(y, 1, 200, b - 268, 7);
+    if (slot == offset + 1) key_add(y, 1, 201, b + 3982, 5);
+    if (slot > 2 && slot != offset && slot != offset + 1) hazard_filler(1);
+    slot++;
+  end
 endfunction
 
 task automatic test_double_loss();
   string       test = "double_loss";
   int unsigned errors;
+  int          x;
+  int          y;
 
   hazard_begin(test);
-  hazard_fill_store(HazardStoreFill);
-  window_phase(test, "overflow store filled to 176 levels");
-  for (int round = 0; round < 6; round++) begin
+  hazard_fill_store(OvfEntries);
+  hazard_phase(test, "overflow store filled");
+  for (int round = 0; round <= 20; round++) begin
+    x      = 2 * (round % 7);
+    y      = x + 1;
     errors = sdw_model_err_count(ErrOvfFull);
-    double_loss_round(2 * round, 2 * round + 1, 8 + 4 * round, round % 2);
-    window_phase(test, $sformatf("round %0d, book %0d spills %0d levels", round, 2 * round, 8 + 4 * round));
+    double_loss_round(x, y, round);
+    hazard_phase(test, $sformatf("round %0d, book %0d starts %0d cycles behind book %0d", round, y, 2 * round, x));
     $display("INFO %s: round %0d raised ERR_OVF_FULL %0d times in the model, stale 0x%04h", test, round,
              sdw_model_err_count(ErrOvfFull) - errors, model_stale_bits());
-    if (sdw_model_err_count(ErrOvfFull) - errors != 2)
+    if (sdw_model_err_count(ErrOvfFull) - errors != 2 || model_stale_bits() != (32'h3 << x))
       fail($sformatf("round %0d lost levels in %0d events of the model, 2 intended", round,
                      sdw_model_err_count(ErrOvfFull) - errors));
-    sc_clear(2 * round);
-    sc_clear(2 * round + 1);
+    sc_clear(x);
+    sc_clear(y);
   end
-  window_phase(test, "every round cleared");
+  hazard_phase(test, "every round cleared");
   hazard_end(test);
 endtask
 
@@ -285,7 +354,6 @@ function automatic void refill_drain_round(int book, int side);
   longint offsets[$];
   longint none[$];
   bit     better = book % 2 != 0;
-  int     first = better ? 0 : 1;
 
   if (better) begin
     for (int i = 0; i < 25; i++) offsets.push_back(600 + 4 * i);
@@ -302,8 +370,8 @@ function automatic void refill_drain_round(int book, int side);
   if (better) hazard_trigger(book, side);
   else key_delete(book, side, 0);
   for (int i = 0; i < 20; i++) begin
-    if (i % 2 != 0) key_execute(book, side, better ? first + i : 100 + i, 0);
-    else key_delete(book, side, better ? first + i : 100 + i);
+    if (i % 2 != 0) key_execute(book, side, better ? i : 100 + i, 0);
+    else key_delete(book, side, better ? i : 100 + i);
   end
 endfunction
 
@@ -328,9 +396,9 @@ task automatic test_slide_refill();
 
   hazard_begin(test);
   for (int book = 0; book < 8; book++) refill_drain_round(book, book / 2 % 2);
-  window_phase(test, "ladders drained while their sides slide");
+  hazard_phase(test, "ladders drained while their sides slide");
   for (int book = 8; book < 14; book++) refill_empty_round(book, book % 2, (book - 8) / 2);
-  window_phase(test, "sides emptied during their slides, then refilled by adds");
+  hazard_phase(test, "sides emptied during their slides, then refilled by adds");
   for (int kind = 0; kind < FillKinds; kind++)
     $display("INFO %s: %-22s %0d left a visible deficit, max %0d cycles to refill (figure %0d)", test,
              fill_kind_name(kind), fill_deficits[kind], fill_max[kind], FillLimit);
