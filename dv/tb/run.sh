@@ -49,6 +49,7 @@ declare -A seeds=(
   [held_drop]=37
   [double_loss]=38
   [slide_refill]=39
+  [defer_better]=40
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
@@ -56,7 +57,7 @@ order+=" snapshot sliding_cases ovf_recovery"
 order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
 order+=" empty_ladder window_empty modify_window deep_refill"
 order+=" slide_dr1 slide_dr5 held_many slide_many_sides slide_flow_rate"
-order+=" clear_behind_defer defer_errors held_drop double_loss slide_refill"
+order+=" clear_behind_defer defer_errors held_drop double_loss slide_refill defer_better"
 tests=${TESTS:-$order}
 
 cd "$root"

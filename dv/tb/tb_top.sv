@@ -1064,6 +1064,7 @@ module tb_top;
       "held_drop":          test_held_drop();
       "double_loss":        test_double_loss();
       "slide_refill":       test_slide_refill();
+      "defer_better":       test_defer_better();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

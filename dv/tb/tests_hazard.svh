@@ -406,3 +406,45 @@ task automatic test_slide_refill();
   if (scoreboard.model_slides < 14) fail($sformatf("only %0d model slides", scoreboard.model_slides));
   window_summary(test);
 endtask
+
+// -----------------------------------------------------------------------------
+// Level created better than the window while a slide waits
+// -----------------------------------------------------------------------------
+// E1 adds 4,968 ticks better than the anchor, so every word of the window
+// leaves and the slide moves 5 levels. E2 adds behind the touch, which keeps
+// the slide from planning for a few cycles, and E3 adds between a - 1,168 and
+// a - 68, better than the old window and deeper than the new one, 0 to 2
+// slots behind E2. Deleting E1's order then makes E3's level the touch.
+function automatic void defer_better_round(int book, longint offset, int spacing);
+  longint a = flow_anchor(book, 1);
+  longint x_offsets[$] = '{1032, 2032};
+
+  flow_build_side(book, 1, 0, x_offsets);
+  key_add(book, 1, 1, a + 342, 10);
+  key_add(book, 1, 2, a + 432, 10);
+  hazard_filler(100);
+
+  key_add(book, 1, 200, a - 4968, 7);
+  key_add(book, 1, 201, a + 382, 3);
+  hazard_filler(spacing);
+  key_add(book, 1, 202, a + offset, 5);
+  hazard_filler(200);
+  key_delete(book, 1, 200);
+endfunction
+
+task automatic test_defer_better();
+  string  test = "defer_better";
+  longint offsets[4] = '{-1168, -968, -568, -68};
+  int     round = 0;
+
+  hazard_begin(test);
+  for (int spacing = 0; spacing < 3; spacing++)
+    foreach (offsets[i]) begin
+      defer_better_round(round, offsets[i], spacing);
+      round++;
+    end
+  hazard_phase(test, "levels added better than the window during a slide");
+  hazard_end(test);
+  if (scoreboard.model_large_moves < round) fail("the triggers did not move their levels");
+  window_summary(test);
+endtask
