@@ -93,6 +93,7 @@ module sdw_sched_slide
   logic        event_valid_s6;
   logic        cand_valid_s5;
   logic        cand_event_s5;
+  logic        cand_empty_s5;
   book_side_t  cand_side_s5;
   side_top_t   cand_top_s5;
   event_view_t event_s4;
@@ -128,6 +129,7 @@ module sdw_sched_slide
   always_ff @(posedge clk) begin
     if (cand_s4) begin
       cand_event_s5 <= result.kind == LadEvent;
+      cand_empty_s5 <= (result.status.count == '0) && result.status.horizon_inf;
       cand_side_s5  <= book_side(result.book, result.side);
       cand_top_s5   <= result.side ? result.ask_top : result.bid_top;
     end
@@ -155,6 +157,14 @@ module sdw_sched_slide
   key_t                          target_s6;
 
   // ---------------------------------------------------------------------------
+  // Sides emptied during a slide
+  // ---------------------------------------------------------------------------
+  // A side that empties while it slides keeps its anchor for the engine. The
+  // first level created on it then moves the anchor to floor64(T) - 320, as
+  // on a side with no anchor, and that move is not counted in CNT_SLIDE.
+  logic       [NumBookSides-1:0] emptied_q;
+
+  // ---------------------------------------------------------------------------
   // Guard band check, S+5
   // ---------------------------------------------------------------------------
   // An anchor that switches in this cycle is taken from the switch, and a
@@ -163,6 +173,8 @@ module sdw_sched_slide
   logic                          anchored_s5;
   key_t                          anchor_s5;
   key_t                          distance_s5;
+  logic                          outside_s5;
+  logic                          reanchor_s5;
   logic                          trigger_s5;
   logic                          better_s5;
   logic                          every_s5;
@@ -187,14 +199,37 @@ module sdw_sched_slide
       anchor_s5   = target_s6;
     end
     distance_s5 = cand_top_s5.level.key - anchor_s5;
-    trigger_s5 = cand_valid_s5 && anchored_s5 && cand_top_s5.valid &&
-        (key_lt(distance_s5, GuardLowKey) || key_lt(GuardHighKey, distance_s5));
-    better_s5 = key_lt(distance_s5, GuardLowKey);
-    every_s5 = better_s5 ? key_lt(distance_s5, EveryBetter) : !key_lt(distance_s5, EveryWorse);
     target_s5 = anchor_for(cand_top_s5.level.key);
+    outside_s5 = key_lt(distance_s5, GuardLowKey) || key_lt(GuardHighKey, distance_s5);
+    reanchor_s5 = cand_valid_s5 && anchored_s5 && cand_top_s5.valid && emptied_q[cand_side_s5];
+    trigger_s5 = cand_valid_s5 && anchored_s5 && cand_top_s5.valid &&
+        (outside_s5 || (reanchor_s5 && (target_s5 != anchor_s5)));
+    better_s5 = reanchor_s5 ? key_lt(target_s5, anchor_s5) : key_lt(distance_s5, GuardLowKey);
+    every_s5 = better_s5 ? key_lt(distance_s5, EveryBetter) : !key_lt(distance_s5, EveryWorse);
     mask_s5 = better_s5 ?
         word_range(target_s5[SlotW-1:LeafBitW], anchor_s5[SlotW-1:LeafBitW], every_s5) :
         word_range(anchor_s5[SlotW-1:LeafBitW], target_s5[SlotW-1:LeafBitW], every_s5);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      emptied_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (!sched_slide_anchor_valid[s]) begin
+          emptied_q[s] <= 1'b0;
+        end else if (cand_valid_s5 && (cand_side_s5 == book_side_t'(s))) begin
+          if (cand_event_s5 && cand_empty_s5) begin
+            emptied_q[s] <= 1'b1;
+          end else if (cand_top_s5.valid) begin
+            emptied_q[s] <= 1'b0;
+          end
+        end
+        if (result.valid && (result.kind == LadClear) && (result.book == book_t'(s >> 1))) begin
+          emptied_q[s] <= 1'b0;
+        end
+      end
+    end
   end
 
   // The record of a better slide waits for the slide when the side's window
@@ -233,6 +268,7 @@ module sdw_sched_slide
   // Fast path test, S+6
   // ---------------------------------------------------------------------------
   logic       event_trigger_s6;
+  logic       reanchor_s6;
   logic       better_s6;
   leaf_bits_t mask_s6;
 
@@ -247,6 +283,7 @@ module sdw_sched_slide
   always_ff @(posedge clk) begin
     if (trigger_s5) begin
       event_trigger_s6 <= cand_event_s5;
+      reanchor_s6      <= reanchor_s5;
       side_s6          <= cand_side_s5;
       better_s6        <= better_s5;
       target_s6        <= target_s5;
@@ -318,6 +355,10 @@ module sdw_sched_slide
   logic                          request;
   book_side_t                    request_side;
   key_t                          request_key;
+  logic                          request_uncounted;
+  logic       [NumBookSides-1:0] again_uncounted_q;
+  logic       [NumBookSides-1:0] plan_uncounted_q;
+  logic                          replaced_uncounted;
 
   assign merge_s6 = slow_s6 && ((move_slide_pending[side_s6] && !move_slide_side_moving[side_s6]) ||
                                 again_valid_q[side_s6]);
@@ -341,9 +382,12 @@ module sdw_sched_slide
   assign again_issue = again_found && !fresh_s6;
 
   always_comb begin
-    request      = fresh_s6 || again_issue;
+    request = fresh_s6 || again_issue;
     request_side = again_issue ? again_side : side_s6;
-    request_key  = again_issue ? again_key_q[again_side] : target_s6;
+    request_key = again_issue ? again_key_q[again_side] : target_s6;
+    request_uncounted = again_issue ? again_uncounted_q[again_side] : reanchor_s6;
+    replaced_uncounted = again_valid_q[side_s6] ? again_uncounted_q[side_s6] :
+                                                  plan_uncounted_q[side_s6];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -367,6 +411,16 @@ module sdw_sched_slide
           plan_void_q[s] <= 1'b1;
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      again_uncounted_q <= '0;
+      plan_uncounted_q  <= '0;
+    end else begin
+      if (again_s6) again_uncounted_q[side_s6] <= reanchor_s6;
+      if (request) plan_uncounted_q[request_side] <= request_uncounted;
     end
   end
 
@@ -407,7 +461,8 @@ module sdw_sched_slide
   // ---------------------------------------------------------------------------
   // Every decided slide is counted once: at its switch, after an engine run
   // that found the anchor gone or unchanged, or, when merged into a later
-  // slide, in a later cycle that no switch uses.
+  // slide, in a later cycle that no switch uses. A move that sets the anchor
+  // of an emptied side is never counted.
   localparam int unsigned OwedW = 2;
 
   typedef logic [OwedW-1:0] owed_t;
@@ -430,7 +485,7 @@ module sdw_sched_slide
 
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
-      unmoved[s] = pending_last_q[s] && !move_slide_pending[s] &&
+      unmoved[s] = pending_last_q[s] && !move_slide_pending[s] && !plan_uncounted_q[s] &&
           !(slide_sched_switch_valid && (slide_sched_switch_side == book_side_t'(s)));
     end
     owed_found = 1'b0;
@@ -452,7 +507,8 @@ module sdw_sched_slide
     end else begin
       for (int s = 0; s < NumBookSides; s++) begin
         owed_q[s] <= owed_q[s] +
-            owed_t'(merge_s6 && (side_s6 == book_side_t'(s))) + owed_t'(unmoved[s]) -
+            owed_t'(merge_s6 && !replaced_uncounted && (side_s6 == book_side_t'(s))) +
+            owed_t'(unmoved[s]) -
             owed_t'(owed_pay && (owed_side == book_side_t'(s)));
       end
     end
@@ -463,7 +519,9 @@ module sdw_sched_slide
       slide_regs_slide      <= 1'b0;
       slide_regs_slide_side <= '0;
     end else begin
-      slide_regs_slide <= switch_next || owed_pay;
+      slide_regs_slide <= (fast_s6 && !reanchor_s6) ||
+                          (move_slide_switch_valid && !plan_uncounted_q[move_slide_switch_side]) ||
+                          owed_pay;
       if (fast_s6) begin
         slide_regs_slide_side <= side_s6;
       end else if (move_slide_switch_valid) begin

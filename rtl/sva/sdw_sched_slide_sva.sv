@@ -14,6 +14,7 @@ module sdw_sched_slide_sva
     input logic                                   trigger_s6,
     input logic                                   slow_s6,
     input logic                                   merge_s6,
+    input logic                                   replaced_uncounted,
     input logic                                   again_s6,
     input book_side_t                             side_s6,
     input key_t                                   target_s6,
@@ -123,7 +124,8 @@ module sdw_sched_slide_sva
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
       owed_wrap[s] = (owed_q[s] == 2'b11) &&
-                     (unmoved[s] || (merge_s6 && (side_s6 == book_side_t'(s))));
+                     (unmoved[s] ||
+                      (merge_s6 && !replaced_uncounted && (side_s6 == book_side_t'(s))));
     end
   end
 
@@ -133,32 +135,33 @@ module sdw_sched_slide_sva
 endmodule
 
 bind sdw_sched_slide sdw_sched_slide_sva u_sdw_sched_slide_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .result_s4        (ladder_slide_result_s4),
-    .cand_valid_s5    (cand_valid_s5),
-    .cand_side_s5     (cand_side_s5),
-    .cand_top_s5      (cand_top_s5),
-    .trigger_s6       (trigger_s6),
-    .slow_s6          (slow_s6),
-    .merge_s6         (merge_s6),
-    .again_s6         (again_s6),
-    .side_s6          (side_s6),
-    .target_s6        (target_s6),
-    .again_valid_q    (again_valid_q),
-    .again_key_q      (again_key_q),
-    .again_void_q     (again_void_q),
-    .plan_key_q       (plan_key_q),
-    .plan_void_q      (plan_void_q),
-    .unmoved          (unmoved),
-    .owed_q           (owed_q),
-    .anchor_valid     (sched_slide_anchor_valid),
-    .anchor_key       (sched_slide_anchor_key),
-    .move_pending     (move_slide_pending),
-    .switch_valid     (slide_sched_switch_valid),
-    .switch_side      (slide_sched_switch_side),
-    .switch_key       (slide_sched_switch_key),
-    .move_switch_valid(move_slide_switch_valid),
-    .move_switch_side (move_slide_switch_side),
-    .move_switch_key  (move_slide_switch_key)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .result_s4         (ladder_slide_result_s4),
+    .cand_valid_s5     (cand_valid_s5),
+    .cand_side_s5      (cand_side_s5),
+    .cand_top_s5       (cand_top_s5),
+    .trigger_s6        (trigger_s6),
+    .slow_s6           (slow_s6),
+    .merge_s6          (merge_s6),
+    .replaced_uncounted(replaced_uncounted),
+    .again_s6          (again_s6),
+    .side_s6           (side_s6),
+    .target_s6         (target_s6),
+    .again_valid_q     (again_valid_q),
+    .again_key_q       (again_key_q),
+    .again_void_q      (again_void_q),
+    .plan_key_q        (plan_key_q),
+    .plan_void_q       (plan_void_q),
+    .unmoved           (unmoved),
+    .owed_q            (owed_q),
+    .anchor_valid      (sched_slide_anchor_valid),
+    .anchor_key        (sched_slide_anchor_key),
+    .move_pending      (move_slide_pending),
+    .switch_valid      (slide_sched_switch_valid),
+    .switch_side       (slide_sched_switch_side),
+    .switch_key        (slide_sched_switch_key),
+    .move_switch_valid (move_slide_switch_valid),
+    .move_switch_side  (move_slide_switch_side),
+    .move_switch_key   (move_slide_switch_key)
 );
