@@ -28,6 +28,8 @@ module sdw_sched_refill
     // Slides and the overflow store
     input logic                          sched_refill_pause,
     input logic       [NumBookSides-1:0] sched_refill_side_block,
+    input logic       [NumBookSides-1:0] sched_refill_side_sliding,
+    input key_t       [NumBookSides-1:0] sched_refill_plan_key,
     input logic                          sched_refill_kill_valid,
     input book_side_t                    sched_refill_kill_side,
     input logic       [NumBookSides-1:0] sched_refill_ovf_levels,
@@ -121,6 +123,11 @@ module sdw_sched_refill
   level_t     [NumContexts-1:0]           ctx_level1;
   logic       [NumContexts-1:0]           ctx_unread_valid;
   key_t       [NumContexts-1:0]           ctx_unread_key;
+  logic       [NumContexts-1:0]           ctx_bound_hit;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [NumContexts-1:0]           ctx_bound_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [NumContexts-1:0]           ctx_issue;
   logic       [NumContexts-1:0]           ctx_found_first;
@@ -367,6 +374,93 @@ module sdw_sched_refill
   end
 
   // ---------------------------------------------------------------------------
+  // Sliding sides
+  // ---------------------------------------------------------------------------
+  // A side handed to the move engine searches only the keys that its anchor
+  // and its plan both place in the window, whose words the engine never
+  // moves. The bound is registered, so a side waits one cycle after the
+  // hand-over, and no search of a side starts in a cycle that kills its
+  // refills. Every context alive once the engine has planned was therefore
+  // bounded by the final plan.
+  localparam key_t WindowLast = key_t'(WindowKeys - 1);
+
+  logic [NumBookSides-1:0] bound_valid_q;
+  key_t [NumBookSides-1:0] bound_low_q;
+  key_t [NumBookSides-1:0] bound_high_q;
+  logic [NumBookSides-1:0] dry_q;
+  key_t [NumBookSides-1:0] dry_from_q;
+  logic [NumBookSides-1:0] side_bounded;
+  logic [NumBookSides-1:0] dry_set;
+  logic [NumBookSides-1:0] dry_clear;
+
+  function automatic logic key_lt(input key_t a, input key_t b);
+    return $signed(a) < $signed(b);
+  endfunction
+
+  function automatic logic key_gt(input key_t a, input key_t b);
+    return $signed(a) > $signed(b);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_valid_q <= '0;
+    end else begin
+      bound_valid_q <= sched_refill_side_sliding;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      if (sched_refill_side_sliding[s]) begin
+        if (key_lt(sched_refill_plan_key[s], sched_refill_anchor_key[s])) begin
+          bound_low_q[s]  <= sched_refill_anchor_key[s];
+          bound_high_q[s] <= sched_refill_plan_key[s] + WindowLast;
+        end else begin
+          bound_low_q[s]  <= sched_refill_plan_key[s];
+          bound_high_q[s] <= sched_refill_anchor_key[s] + WindowLast;
+        end
+      end
+    end
+  end
+
+  // A bounded context that ends with no level shows that the side has none
+  // left below its bound, so the side searches again only from a shallower
+  // key or once an event creates a level past that point. Appends run in
+  // even cycles and event passes in odd ones, so the two never meet.
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      dry_set[s] = refill_sched_op_valid && (append_side == book_side_t'(s)) &&
+                   ctx_bound_hit[append_ctx_q] && (ctx_entries[append_ctx_q] == '0);
+      dry_clear[s] = !sched_refill_side_sliding[s] ||
+                     (live_pass.valid && (live_pass.side == book_side_t'(s)) &&
+                      ((live_pass.change0.valid && (live_pass.change0.dcount == 2'b01) &&
+                        key_gt(live_pass.change0.key, dry_from_q[s])) ||
+                       (live_pass.change1.valid && (live_pass.change1.dcount == 2'b01) &&
+                        key_gt(live_pass.change1.key, dry_from_q[s]))));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dry_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (dry_clear[s]) begin
+          dry_q[s] <= 1'b0;
+        end else if (dry_set[s]) begin
+          dry_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      if (dry_set[s]) dry_from_q[s] <= append_search;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Search issue, even cycles
   // ---------------------------------------------------------------------------
   logic       [NumBookSides-1:0] side_busy;
@@ -379,6 +473,8 @@ module sdw_sched_refill
   logic       [        CtxW-1:0] tail_ctx     [NumBookSides];
   logic       [          CtxW:0] side_active  [NumBookSides];
   key_t                          chain_key    [NumBookSides];
+  key_t                          side_key     [NumBookSides];
+  logic       [NumBookSides-1:0] side_killed;
   logic       [          CtxW:0] free_count;
   logic                          free_found;
   logic       [        CtxW-1:0] free_ctx;
@@ -395,12 +491,9 @@ module sdw_sched_refill
   logic                          ovf_return_valid;
   logic       [        CtxW-1:0] ovf_return_ctx;
 
-  function automatic logic key_gt(input key_t a, input key_t b);
-    return $signed(a) > $signed(b);
-  endfunction
-
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
+      side_killed[s] = sched_refill_kill_valid && (sched_refill_kill_side == book_side_t'(s));
       side_active[s] = '0;
       tail_ctx[s]    = '0;
       for (int i = 0; i < NumContexts; i++) begin
@@ -466,7 +559,15 @@ module sdw_sched_refill
                          !ctx_exhausted[tail_ctx[s]] &&
                          !ctx_cap_valid[tail_ctx[s]] &&
                          key_gt(ctx_end_key[tail_ctx[s]], ctx_search[tail_ctx[s]])));
+      side_key[s] = (side_active[s] != '0) ? chain_key[s] : ladder_refill_status[s].horizon;
+      side_bounded[s] = bound_valid_q[s] && !side_killed[s] &&
+                        !key_lt(side_key[s], bound_low_q[s]) &&
+                        key_lt(side_key[s], bound_high_q[s]) &&
+                        !(dry_q[s] && !key_lt(side_key[s], dry_from_q[s])) &&
+                        !((side_active[s] != '0) &&
+                          (ctx_ovf_tail[tail_ctx[s]] || chain_ovf_early[s]));
       side_need[s]   = !ladder_refill_status[s].horizon_inf && !sched_refill_side_block[s] &&
+                       (!sched_refill_side_sliding[s] || side_bounded[s]) &&
                        ((side_active[s] == '0) || side_chain[s]);
       side_busy[s] = !side_need[s];
     end
@@ -495,8 +596,7 @@ module sdw_sched_refill
   assign issue = !sched_refill_phase_odd && issue_found && free_found && !sched_refill_pause;
   assign issue_pred_valid = side_active[issue_side] != '0;
   assign issue_pred = tail_ctx[issue_side];
-  assign issue_search     = issue_pred_valid ? chain_key[issue_side] :
-                                               ladder_refill_status[issue_side].horizon;
+  assign issue_search = side_key[issue_side];
   assign issue_ovf = issue_pred_valid && (ctx_ovf_tail[issue_pred] || chain_ovf_early[issue_side]);
   assign pair_wanted      = pair_found && !issue_ovf &&
                             ((side_active[issue_side] + (CtxW + 1)'(2)) <= (CtxW + 1)'(MaxPerSide));
@@ -652,6 +752,8 @@ module sdw_sched_refill
         .refill_ctx_issue_partner_valid(!partner_of_issue && pair_wanted),
         .refill_ctx_issue_partner(pair_ctx),
         .refill_ctx_issue_ovf(issue_ovf),
+        .refill_ctx_issue_bound_valid(sched_refill_side_sliding[issue_side]),
+        .refill_ctx_issue_bound(bound_high_q[issue_side]),
         .refill_ctx_narrow(ctx_narrow[i]),
         .refill_ctx_found_first(ctx_found_first[i]),
         .refill_ctx_found_second(ctx_found_second[i]),
@@ -701,7 +803,9 @@ module sdw_sched_refill
         .ctx_refill_unread_valid(ctx_unread_valid[i]),
         .ctx_refill_unread_key(ctx_unread_key[i]),
         .ctx_refill_bank_unread_valid(ctx_bank_unread_valid[i]),
-        .ctx_refill_bank_unread_key(ctx_bank_unread_key[i])
+        .ctx_refill_bank_unread_key(ctx_bank_unread_key[i]),
+        .ctx_refill_bound_valid(ctx_bound_valid[i]),
+        .ctx_refill_bound_hit(ctx_bound_hit[i])
     );
   end
 

@@ -33,6 +33,8 @@ module sdw_sched_refill_ctx
     input logic                  refill_ctx_issue_partner_valid,
     input logic       [CtxW-1:0] refill_ctx_issue_partner,
     input logic                  refill_ctx_issue_ovf,
+    input logic                  refill_ctx_issue_bound_valid,
+    input key_t                  refill_ctx_issue_bound,
     input logic                  refill_ctx_narrow,
 
     // Bitmap result
@@ -92,7 +94,9 @@ module sdw_sched_refill_ctx
     output logic                        ctx_refill_unread_valid,
     output key_t                        ctx_refill_unread_key,
     output bank_mask_t                  ctx_refill_bank_unread_valid,
-    output key_t       [LevelBanks-1:0] ctx_refill_bank_unread_key
+    output key_t       [LevelBanks-1:0] ctx_refill_bank_unread_key,
+    output logic                        ctx_refill_bound_valid,
+    output logic                        ctx_refill_bound_hit
 );
 
   localparam int unsigned EntryW = $clog2(Entries);
@@ -135,6 +139,9 @@ module sdw_sched_refill_ctx
     logic            ovf_wait;
     logic            ovf_sent;
     logic            ovf_tail;
+    logic            bound_valid;
+    key_t            bound;
+    logic            bound_hit;
     entry_list_t     entries;
   } context_t;
 
@@ -202,6 +209,7 @@ module sdw_sched_refill_ctx
     if (!ctx.cap_valid || key_gt(ctx.cap_key, key)) begin
       result.cap_valid = 1'b1;
       result.cap_key   = key;
+      result.bound_hit = 1'b0;
     end
     return result;
   endfunction
@@ -351,6 +359,7 @@ module sdw_sched_refill_ctx
     int unsigned first;
     int unsigned limit;
     int unsigned count;
+    int unsigned kept;
     first = second ? 2 : 0;
     limit = (second || ctx.partner_valid) ? 2 : 4;
     count = 0;
@@ -364,6 +373,26 @@ module sdw_sched_refill_ctx
     formed.exhausted = refill_ctx_found_exhausted &&
                        (int'(refill_ctx_found_num) <= int'(first + limit));
     formed.end_key = (count != 0) ? refill_ctx_found_keys[first+count-1] : formed.search;
+    // A bounded search that reaches its bound, or the end of the window,
+    // stops at the bound and is neither exhausted nor continued into the
+    // overflow store. No level lies between its last found key and the
+    // bound, so the region keeps that whole range, and bound_hit records
+    // that the context knows every level up to the bound.
+    if (ctx.bound_valid) begin
+      kept = 0;
+      for (int f = 0; f < 4; f++) begin
+        if ((count > f) && !key_gt(refill_ctx_found_keys[2'(first+f)], ctx.bound)) begin
+          kept = f + 1;
+        end
+      end
+      if ((kept != count) || formed.exhausted) begin
+        count            = kept;
+        formed.exhausted = 1'b0;
+        formed.end_key   = ctx.bound;
+        formed           = lower_cap(formed, ctx.bound + key_t'(1));
+        formed.bound_hit = !ctx.cap_valid || key_gt(ctx.cap_key, ctx.bound);
+      end
+    end
     formed.ovf_wait = formed.exhausted && refill_ctx_ovf_levels;
     formed.entries = '0;
     result = formed;
@@ -482,6 +511,8 @@ module sdw_sched_refill_ctx
     issue_ctx.pred          = refill_ctx_issue_pred;
     issue_ctx.partner_valid = refill_ctx_issue_partner_valid;
     issue_ctx.partner       = refill_ctx_issue_partner;
+    issue_ctx.bound_valid   = refill_ctx_issue_bound_valid;
+    issue_ctx.bound         = refill_ctx_issue_bound;
     // A search that follows an overflow level skips the window
     if (refill_ctx_issue_ovf) begin
       issue_ctx.searching = 1'b0;
@@ -561,6 +592,7 @@ module sdw_sched_refill_ctx
     if (refill_ctx_narrow) begin
       ctx_next.exhausted = 1'b0;
       ctx_next.cap_valid = 1'b0;
+      ctx_next.bound_hit = 1'b0;
       ctx_next.end_key   = last_key;
     end
     if (!ctx_q.pred_valid || !ctx_q.active || !refill_ctx_pred_alive) begin
@@ -606,6 +638,8 @@ module sdw_sched_refill_ctx
     ctx_refill_end_key       = ctx_q.end_key;
     ctx_refill_last_key      = last_key;
     ctx_refill_cap_valid     = ctx_q.cap_valid;
+    ctx_refill_bound_valid   = ctx_q.bound_valid;
+    ctx_refill_bound_hit     = ctx_q.bound_hit;
     ctx_refill_entries       = '0;
     for (int e = 0; e < Entries; e++) begin
       if (ctx_q.entries[e].valid) ctx_refill_entries = ctx_refill_entries + 3'd1;

@@ -25,6 +25,9 @@ module sdw_sched_refill_sva
     input key_t                 [NumContexts-1:0] ctx_search,
     input key_t                 [NumContexts-1:0] ctx_last_key,
     input logic [NumContexts-1:0][           2:0] ctx_entries,
+    input book_side_t           [NumContexts-1:0] ctx_side,
+    input logic                 [NumContexts-1:0] ctx_bound_valid,
+    input logic                [NumBookSides-1:0] side_moving,
     // Overflow searches
     input logic                                   refill_ovf_find_valid,
     input logic                                   refill_ovf_find_urgent,
@@ -81,6 +84,19 @@ module sdw_sched_refill_sva
   chain_regions_disjoint :
   assert property (@(posedge clk) disable iff (!rst_n) &region_ok);
 
+  // Once the engine plans a side, every refill of that side searched only
+  // the keys that the slide leaves in place
+  logic [NumContexts-1:0] moving_bounded;
+
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) begin
+      moving_bounded[i] = !ctx_active[i] || !side_moving[ctx_side[i]] || ctx_bound_valid[i];
+    end
+  end
+
+  moving_side_refills_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) &moving_bounded);
+
   // ---------------------------------------------------------------------------
   // Overflow searches
   // ---------------------------------------------------------------------------
@@ -128,6 +144,9 @@ bind sdw_sched sdw_sched_refill_sva #(
     .ctx_search            (u_refill.ctx_search),
     .ctx_last_key          (u_refill.ctx_last_key),
     .ctx_entries           (u_refill.ctx_entries),
+    .ctx_side              (u_refill.ctx_side),
+    .ctx_bound_valid       (u_refill.ctx_bound_valid),
+    .side_moving           (side_moving),
     .refill_ovf_find_valid (u_refill.refill_ovf_find_valid),
     .refill_ovf_find_urgent(u_refill.refill_ovf_find_urgent),
     .ovf_ctx               (u_refill.ovf_ctx),
