@@ -231,7 +231,7 @@ module sdw_sched
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
-      .sched_refill_side_block      (side_moving_q | defer_side_busy | held_stored),
+      .sched_refill_side_block      ((side_moving_q & ~side_moving) | defer_side_busy | held_stored),
       .sched_refill_side_sliding    (move_busy),
       .sched_refill_plan_key        (slide_plan_key),
       .sched_refill_kill_valid      (kill_valid),
