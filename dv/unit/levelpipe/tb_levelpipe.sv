@@ -1072,6 +1072,7 @@ module tb_levelpipe;
   `include "dv/unit/levelpipe/levelpipe_ovf_cases.svh"
   `include "dv/unit/levelpipe/levelpipe_refill_cases.svh"
   `include "dv/unit/levelpipe/levelpipe_flow_cases.svh"
+  `include "dv/unit/levelpipe/levelpipe_slide_refill_cases.svh"
 
   initial begin
     int seed;
@@ -1098,6 +1099,7 @@ module tb_levelpipe;
     ovf_cases();
     refill_cases();
     flow_cases();
+    slide_refill_cases();
     test_deep_churn(4000);
     test_horizon_churn(8, 0, 20000);
     test_horizon_churn(9, 1, 20000);

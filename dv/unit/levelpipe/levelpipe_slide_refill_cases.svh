@@ -1,0 +1,166 @@
+// =============================================================================
+// levelpipe_slide_refill_cases.svh : refills and anchors of a sliding side
+// =============================================================================
+
+// ---------------------------------------------------------------------------
+// Activity of the side under test
+// ---------------------------------------------------------------------------
+int     slide_case_side = -1;
+int     slide_case_deletes;
+int     slide_case_appends;
+int     slide_pulses [NumBookSides];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    foreach (slide_pulses[s]) slide_pulses[s] = 0;
+  end else begin
+    if (sched_regs_slide) slide_pulses[sched_regs_slide_side]++;
+    if (slide_case_side >= 0) begin
+      if (ordtab_sched_valid_s3 === 1'b1 &&
+          ordtab_sched_event_s3.ev.event_type == EvDelete &&
+          book_side(ordtab_sched_event_s3.ev.book, ordtab_sched_event_s3.side) ==
+          book_side_t'(slide_case_side) &&
+          u_sched.side_moving[slide_case_side]) begin
+        slide_case_deletes++;
+      end
+      if (ladder_sched_result_s4.valid && ladder_sched_result_s4.kind == LadAppend &&
+          ladder_sched_result_s4.append_accepted &&
+          book_side(ladder_sched_result_s4.book, ladder_sched_result_s4.side) ==
+          book_side_t'(slide_case_side) &&
+          u_sched.side_moving[slide_case_side]) begin
+        slide_case_appends++;
+      end
+    end
+  end
+end
+
+// ---------------------------------------------------------------------------
+// Deletes of ladder levels during a long spill
+// ---------------------------------------------------------------------------
+// Eighty levels 4 keys apart near the touch and 100 levels 7 keys apart at
+// the deep end of the window, few enough that the trigger's record is not
+// parked. An add 1,500 keys better than the touch starts a better slide that
+// spills the deep levels, and 30 deletes of ladder levels follow at the full
+// rate. The levels that refill the ladder lie in the part
+// of the window that both anchors share, so the side's appends must go on
+// while the engine moves its levels.
+task automatic slide_refill_spill(int book, int side);
+  longint base;
+  int     bs;
+  bs   = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  base = 200000 + 64 * longint'($urandom_range(200));
+  for (int i = 0; i < 80; i++) gen_add(book, side, base + longint'(i * 4), 10 + i);
+  for (int j = 0; j < 100; j++) gen_add(book, side, base + 3000 + longint'(j * 7), 5 + j % 9);
+  wait_settled(40);
+
+  slide_case_side    = bs;
+  slide_case_deletes = 0;
+  slide_case_appends = 0;
+  gen_add(book, side, base - 1500, 7);
+  watch_start(bs);
+  for (int i = 0; i < 30; i++) begin
+    wait_for_room();
+    note_ladder_take_at_pass(bs);
+    gen_delete(book, side, base + longint'(i * 4), 0);
+  end
+  wait_settled(80);
+  watch_report("slide refill spill");
+  slide_case_side = -1;
+  $display("slide refill spill: %0d deletes and %0d appends while the side moved",
+           slide_case_deletes, slide_case_appends);
+  flow_expect(slide_case_deletes >= 10,
+              $sformatf("only %0d deletes met the spill", slide_case_deletes));
+  flow_expect(slide_case_appends > 0, "no append of the side while it moved");
+  check_ladder(bs, "slide refill spill");
+  flow_drain(book, side, 240);
+  check_ladder(bs, "slide refill spill drained");
+endtask
+
+// ---------------------------------------------------------------------------
+// Deletes of ladder levels during a restore
+// ---------------------------------------------------------------------------
+// A hundred levels 5 keys apart from the touch and 40 overflow levels just
+// past the window. Deleting the best 39 levels moves the touch past the
+// guard band, and the worse slide restores the overflow levels while 17 more
+// deletes follow. Their refills come from the levels near the touch.
+task automatic slide_refill_restore(int book, int side);
+  longint base;
+  longint key;
+  int     bs;
+  bs   = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  base = -64 * (4600 + longint'($urandom_range(200)));
+  for (int i = 0; i < 100; i++) gen_add(book, side, base + longint'(i * 5), 4 + i);
+  for (int j = 0; j < 40; j++) gen_add(book, side, base + 3780 + longint'(j * 4), 30 + j);
+  wait_settled(40);
+
+  slide_case_side    = bs;
+  slide_case_deletes = 0;
+  slide_case_appends = 0;
+  watch_start(bs);
+  for (int i = 0; i < 56; i++) begin
+    void'(best_key(bs, key));
+    wait_for_room();
+    note_ladder_take_at_pass(bs);
+    gen_delete(book, side, key, 0);
+  end
+  wait_settled(80);
+  watch_report("slide refill restore");
+  slide_case_side = -1;
+  $display("slide refill restore: %0d deletes and %0d appends while the side moved",
+           slide_case_deletes, slide_case_appends);
+  flow_expect(slide_case_deletes >= 5,
+              $sformatf("only %0d deletes met the restore", slide_case_deletes));
+  flow_expect(slide_case_appends > 0, "no append of the side while it moved");
+  check_ladder(bs, "slide refill restore");
+  flow_drain(book, side, 100);
+  check_ladder(bs, "slide refill restore drained");
+endtask
+
+// ---------------------------------------------------------------------------
+// Side emptied during its slide
+// ---------------------------------------------------------------------------
+// The side loses its last level while its worse slide restores a + 4150,
+// and the adds right behind it are started before the book is held. The
+// first of them must set the anchor a side with no anchor would take, and
+// only the first slide counts.
+task automatic slide_refill_release(int book, int side);
+  longint a;
+  int     bs;
+  int     pulses_before;
+  bs = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  a = 64 * (7800 + longint'($urandom_range(200)));
+  gen_add(book, side, a + 340, 5);
+  gen_add(book, side, a + 300, 6);
+  gen_delete(book, side, a + 340, 0);
+  wait_settled(20);
+  flow_expect(model.anchor[bs] == a, "release case does not start from anchor a");
+  pulses_before = slide_pulses[bs];
+  gen_add(book, side, a + 4150, 10);
+  gen_delete(book, side, a + 300, 0);
+  gen_delete(book, side, a + 4150, 0);
+  gen_add(book, side, a + 4000, 3);
+  gen_add(book, side, a + 4200, 4);
+  wait_settled(40);
+  flow_expect(slide_pulses[bs] - pulses_before == 1,
+              $sformatf("%0d slides counted for one anchor move and one anchor set",
+                        slide_pulses[bs] - pulses_before));
+  flow_expect(u_sched.anchor_valid_q[bs] && (u_sched.anchor_key_q[bs] == key_t'(model.anchor[bs])),
+              $sformatf("anchor %0d after the side was emptied during its slide, model %0d",
+                        $signed(u_sched.anchor_key_q[bs]), model.anchor[bs]));
+  check_ladder(bs, "slide refill release");
+  flow_drain(book, side, 10);
+  check_ladder(bs, "slide refill release drained");
+endtask
+
+task automatic slide_refill_cases();
+  slide_refill_spill(7, 0);
+  slide_refill_restore(8, 1);
+  slide_refill_release(9, 1);
+  slide_refill_release(10, 0);
+endtask
