@@ -53,11 +53,12 @@ module sdw_sched_move
     input  logic                    sched_move_find_exhausted,
     input  key_t       [       3:0] sched_move_find_keys,
 
-    // Level read
+    // Level read, which gives way to the next refill read of a short side
     output logic       move_sched_read_valid,
     output book_side_t move_sched_read_side,
     output key_t       move_sched_read_key,
     input  logic       sched_move_read_ready,
+    input  logic       sched_move_read_yield,
     input  logic       sched_move_read_valid_r1,
     input  qty_t       sched_move_read_qty_r1,
     input  count_t     sched_move_read_count_r1,
@@ -288,7 +289,7 @@ module sdw_sched_move
 
   assign ctx_kill_ready   = kill_grant;
   assign ctx_find_ready   = find_grant;
-  assign ctx_read_ready   = sched_move_read_ready ? read_grant : '0;
+  assign ctx_read_ready   = (sched_move_read_ready && !sched_move_read_yield) ? read_grant : '0;
   assign ctx_ovf_ready    = ovf_load ? ovf_grant : '0;
   assign ctx_write_ready  = sched_move_write_ready ? write_grant : '0;
   assign ctx_clear_ready  = clear_grant;
@@ -391,7 +392,7 @@ module sdw_sched_move
   assign move_sched_find_anchor  = ctx_find_anchor[find_mover];
   assign move_sched_find_first   = ctx_find_first[find_mover];
 
-  assign move_sched_read_valid   = |ctx_read_valid;
+  assign move_sched_read_valid   = (|ctx_read_valid) && !sched_move_read_yield;
   assign move_sched_read_side    = ctx_side[read_mover];
   assign move_sched_read_key     = ctx_read_key[read_mover];
 

@@ -68,6 +68,7 @@ module sdw_sched_refill
     output book_side_t refill_deep_read_side,
     output key_t       refill_deep_read_key,
     output logic       refill_deep_read_forward,
+    output logic       refill_deep_read_urgent,
     input  logic       deep_refill_read_grant,
     input  bank_mask_t deep_refill_read_bank_busy,
     input  logic       deep_refill_read_valid_r1,
@@ -274,6 +275,12 @@ module sdw_sched_refill
   // does not, so the value always stands between two whole events.
   assign refill_deep_read_forward = !sched_refill_phase_odd;
   assign read_issue = read_found && deep_refill_read_grant;
+
+  // The next append of a side down to its visible levels reads ahead of the
+  // move engine, so a slide never holds a refill of its own or another side
+  // for longer than one read.
+  assign refill_deep_read_urgent = read_found && !pred_alive[read_pick_ctx] &&
+      (ladder_refill_status[ctx_side[read_pick_ctx]].count < ladder_count_t'(LadderDepth - 1));
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
