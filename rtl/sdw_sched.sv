@@ -199,6 +199,7 @@ module sdw_sched
   book_side_t                    refill_read_side;
   key_t                          refill_read_key;
   logic                          refill_read_forward;
+  logic                          refill_read_urgent;
   logic                          slide_read_valid;
   logic                          slide_read_r1;
   logic                          snap_read_r1;
@@ -265,6 +266,7 @@ module sdw_sched
       .refill_deep_read_side        (refill_read_side),
       .refill_deep_read_key         (refill_read_key),
       .refill_deep_read_forward     (refill_read_forward),
+      .refill_deep_read_urgent      (refill_read_urgent),
       .deep_refill_read_grant       (deep_sched_read_grant && !slide_read_valid),
       .deep_refill_read_bank_busy   (deep_sched_read_bank_busy),
       .deep_refill_read_valid_r1    (deep_sched_read_valid_r1 && !slide_read_r1 && !snap_read_r1),
@@ -1176,6 +1178,7 @@ module sdw_sched
       .move_sched_read_side       (slide_read_side),
       .move_sched_read_key        (slide_read_key),
       .sched_move_read_ready      (deep_sched_read_grant),
+      .sched_move_read_yield      (refill_read_urgent),
       .sched_move_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
       .sched_move_read_qty_r1     (deep_sched_read_qty_r1),
       .sched_move_read_count_r1   (deep_sched_read_count_r1),
