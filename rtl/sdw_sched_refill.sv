@@ -277,8 +277,7 @@ module sdw_sched_refill
   assign read_issue = read_found && deep_refill_read_grant;
 
   // The next append of a side down to its visible levels reads ahead of the
-  // move engine, so a slide never holds a refill of its own or another side
-  // for longer than one read.
+  // move engine, because a spill reads in every cycle it is granted.
   assign refill_deep_read_urgent = read_found && !pred_alive[read_pick_ctx] &&
       (ladder_refill_status[ctx_side[read_pick_ctx]].count < ladder_count_t'(LadderDepth - 1));
 
