@@ -228,6 +228,9 @@ module sdw_sched_refill
   logic                                         read_found;
   logic       [       CtxW-1:0]                 read_ctx;
   logic                                         read_issue;
+  // A context index, not a state machine, and the FSM pass of synthesis
+  // never finishes on it
+  (* fsm_encoding = "none" *)
   logic       [       CtxW-1:0]                 read_ctx_q;
   bank_mask_t                                   bank_read_found;
   logic       [ LevelBanks-1:0][      CtxW-1:0] bank_read_ctx;
