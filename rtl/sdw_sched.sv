@@ -199,6 +199,7 @@ module sdw_sched
   book_side_t                    refill_read_side;
   key_t                          refill_read_key;
   logic                          refill_read_forward;
+  logic                          refill_read_urgent;
   logic                          slide_read_valid;
   logic                          slide_read_r1;
   logic                          snap_read_r1;
@@ -231,7 +232,9 @@ module sdw_sched
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
-      .sched_refill_side_block      (move_busy | side_moving_q | defer_side_busy | held_stored),
+      .sched_refill_side_block      ((side_moving_q & ~side_moving) | defer_side_busy | held_stored),
+      .sched_refill_side_sliding    (move_busy),
+      .sched_refill_plan_key        (slide_plan_key),
       .sched_refill_kill_valid      (kill_valid),
       .sched_refill_kill_side       (kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
@@ -263,6 +266,7 @@ module sdw_sched
       .refill_deep_read_side        (refill_read_side),
       .refill_deep_read_key         (refill_read_key),
       .refill_deep_read_forward     (refill_read_forward),
+      .refill_deep_read_urgent      (refill_read_urgent),
       .deep_refill_read_grant       (deep_sched_read_grant && !slide_read_valid),
       .deep_refill_read_bank_busy   (deep_sched_read_bank_busy),
       .deep_refill_read_valid_r1    (deep_sched_read_valid_r1 && !slide_read_r1 && !snap_read_r1),
@@ -1174,6 +1178,7 @@ module sdw_sched
       .move_sched_read_side       (slide_read_side),
       .move_sched_read_key        (slide_read_key),
       .sched_move_read_ready      (deep_sched_read_grant),
+      .sched_move_read_yield      (refill_read_urgent),
       .sched_move_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
       .sched_move_read_qty_r1     (deep_sched_read_qty_r1),
       .sched_move_read_count_r1   (deep_sched_read_count_r1),
