@@ -379,8 +379,9 @@ below the ladder whose leaf word the slide moves, and so do the records of the
 events of its book started behind it.
 
 A clear of a book whose side is sliding cancels the rest of that slide. A side
-that empties while it slides keeps its anchor until the slide ends and loses
-it then, unless a level was created meanwhile.
+that empties while it slides loses its anchor like any other side. The first
+level created on it afterwards sets A = floor64(k) - 320, and CNT_SLIDE does
+not count this.
 
 Overflow Store
 --------------

@@ -300,10 +300,12 @@ the lowest idle context, so a slide can start in the cycle of its decision.
 Events of the book keep starting (section 6.1). A context waits until no
 change of its side placed without the side's current target is between S+3
 and S+6, and no held write of the side was drained in the last two cycles. It
-then kills the side's refill contexts, stops that side's searches, and plans
-the move from the anchor register to the side's plan. The contexts use the store, find-next and the overflow
-store only in cycles that events leave. Each shared port goes to the lowest
-context that asks, and engine searches go ahead of refill searches.
+then kills the side's refill contexts and plans the move from the anchor
+register to the side's plan. The contexts use the store, find-next and the
+overflow store only in cycles that events leave. Each shared port goes to the
+lowest context that asks, and engine searches go ahead of refill searches.
+Engine reads give way to the next refill read of a side with 32 ladder levels
+or fewer.
 
 A better slide lists the leaving levels by find-next against the old anchor,
 up to four per search. The reads of a batch go out one per granted cycle, and
@@ -406,9 +408,17 @@ level is reported like a level lost by a spill.
 The stores lag the ladder while a side has held or deferred changes, so a
 refill must not read them then. A held or deferred change kills the refills
 of its side in flight, and no refill of a side starts while it has a deferred
-change or a held write with a store location. Refills of a sliding side also
-wait from its hand-over to the engine until the engine lets it go, and
-snapshot steps wait while the side has deferred changes.
+change or a held write with a store location. Snapshot steps wait while the
+side has deferred changes.
+
+A sliding side refills only from the keys that both its anchor *A* and its
+plan *P* keep in the window, [max(*A*, *P*), min(*A*, *P*) + 4,095]. The
+limit is taken one cycle after the hand-over to the engine, and no search of
+the side starts in a cycle that kills its refills. A search bounded this way
+stops at the limit without the exhausted flag and never continues into the
+overflow store, and once such a search comes back empty the side searches
+again only after an event creates a level past that point. Levels in the
+restore or spill range and in the overflow store wait for the slide to end.
 
 A context plans only once no change of its side placed without knowing the
 side's current target is between S+3 and S+6, and no deferred change of its
@@ -458,7 +468,10 @@ clear would otherwise be checked against an anchor that no longer applies.
 A side that events empty while it slides keeps its anchor, because the
 engine and the side's held and deferred changes are placed against it. Its
 book is blocked at ingress, and the anchor is released once the side is free,
-has no held or deferred change, and is still empty.
+has no held or deferred change, and is still empty. The first level created
+on the side after it emptied moves the anchor to floor64(*k*) - 320, as for a
+side without an anchor, and the slide unit leaves that move out of
+CNT_SLIDE.
 
 Nothing is lost. Every store part goes to exactly one of the store under *A*,
 the held-write buffer or the deferred queue. A store part placed under *A* is
