@@ -453,10 +453,12 @@ module sdw_sched
   assign deep0_s4 = change0_s4.valid && (loc0_s4 == LocDeep);
   assign deep1_s4 = change1_s4.valid && (loc1_s4 == LocDeep);
   // A moving change is deferred as a delta when the ladder did not apply it,
-  // or when its key is in the overflow store under either anchor, where a
-  // copy of the level may sit that an absolute write would duplicate.
-  // Otherwise it is held as an absolute level. A deferred change below the
-  // ladder leaves its record unfinished.
+  // or when its key is in the overflow store under one anchor and in the
+  // window under the other, where a copy of the level may sit that an
+  // absolute write would duplicate. Otherwise it is held as an absolute
+  // level. A key better than the window under either anchor has no stored
+  // copy, and a delta of it applied before the move would find no store. A
+  // deferred change below the ladder leaves its record unfinished.
   logic [1:0] defer_s4;
   logic [1:0] patch_s4;
 

@@ -61,9 +61,12 @@ module sdw_sched_locate
   assign planned1_s3 = locate(1'b1, sched_locate_key_s3[1], plan_s3);
   assign locate_sched_moving_s3[0] = sliding_s3 && (planned0_s3 != place0_s3);
   assign locate_sched_moving_s3[1] = sliding_s3 && (planned1_s3 != place1_s3);
+  // A key better than the window under either anchor has no stored copy
   assign locate_sched_ovf_copy_s3 = {
-    (planned1_s3 == LocOvf) || ((place1_s3 == LocOvf) && (planned1_s3 != LocHeld)),
-    (planned0_s3 == LocOvf) || ((place0_s3 == LocOvf) && (planned0_s3 != LocHeld))
+    ((planned1_s3 == LocOvf) && (place1_s3 != LocHeld)) ||
+    ((place1_s3 == LocOvf) && (planned1_s3 != LocHeld)),
+    ((planned0_s3 == LocOvf) && (place0_s3 != LocHeld)) ||
+    ((place0_s3 == LocOvf) && (planned0_s3 != LocHeld))
   };
 
   // ---------------------------------------------------------------------------
