@@ -863,38 +863,34 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   logic  [NumBooks-1:0] book_hold;
   logic  [NumBooks-1:0] book_parked;
-  logic                 lost_valid;
-  book_t                lost_book;
+  logic  [NumBooks-1:0] lost_books;
+  logic  [NumBooks-1:0] held_lost_q;
   logic                 slide_lost_valid;
   book_t                slide_lost_book;
-  logic                 held_lost_q;
-  book_t                held_lost_book_q;
-
-  logic slide_lost_kept;
-  logic defer_lost_valid;
-  book_t defer_lost_book;
+  logic                 defer_lost_valid;
+  book_t                defer_lost_book;
 
   // A held write or a deferred change with no record that finds the overflow
-  // store full is lost like a spilled level. It waits for a cycle without a
-  // slide loss. A slide cancelled by a clear loses nothing.
-  assign slide_lost_kept = slide_lost_valid &&
-                           !orphan_q[book_side(slide_lost_book, SideBid)] &&
-                           !orphan_q[book_side(slide_lost_book, SideAsk)];
-  assign lost_valid = slide_lost_kept || held_lost_q;
-  assign lost_book  = slide_lost_kept ? slide_lost_book : held_lost_book_q;
-
+  // store full is lost like a spilled level. Losses of one cycle are kept per
+  // book, because a held insert and a deferred change can report in the same
+  // cycle. A slide cancelled by a clear loses nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_lost_q      <= 1'b0;
-      held_lost_book_q <= '0;
-    end else if (ovf_result.valid && (owner_s2 == OwnHeld) && ovf_result.full) begin
-      held_lost_q      <= 1'b1;
-      held_lost_book_q <= ovf_result.book_side[BookSideW-1:1];
-    end else if (defer_lost_valid) begin
-      held_lost_q      <= 1'b1;
-      held_lost_book_q <= defer_lost_book;
-    end else if (!slide_lost_kept) begin
-      held_lost_q <= 1'b0;
+      held_lost_q <= '0;
+    end else begin
+      held_lost_q <= '0;
+      if (ovf_result.valid && (owner_s2 == OwnHeld) && ovf_result.full) begin
+        held_lost_q[ovf_result.book_side[BookSideW-1:1]] <= 1'b1;
+      end
+      if (defer_lost_valid) held_lost_q[defer_lost_book] <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    lost_books = held_lost_q;
+    if (slide_lost_valid && !orphan_q[book_side(slide_lost_book, SideBid)] &&
+        !orphan_q[book_side(slide_lost_book, SideAsk)]) begin
+      lost_books[slide_lost_book] = 1'b1;
     end
   end
   localparam int unsigned ParkDepth = 16;
@@ -936,8 +932,7 @@ module sdw_sched
       .sched_park_force        (park_force),
       .sched_park_wait         (park_wait),
       .sched_park_hold         (book_hold),
-      .sched_park_lost_valid   (lost_valid),
-      .sched_park_lost_book    (lost_book),
+      .sched_park_lost_books   (lost_books),
       .sched_park_patch_valid  (patch_valid),
       .sched_park_patch_index  (patch_index),
       .sched_park_patch_change (patch_change),
@@ -1039,8 +1034,7 @@ module sdw_sched
       .sched_stale_raise_s6   (raise_b_s6),
       .sched_stale_book_s6    (book_s6),
       .sched_stale_epoch_s6   (epoch_s6),
-      .sched_stale_lost_valid (lost_valid),
-      .sched_stale_lost_book  (lost_book),
+      .sched_stale_lost_books (lost_books),
       .sched_stale_defer_valid(raise_defer),
       .sched_stale_defer_book (raise_defer_book),
       .sched_stale_clear_valid(event_pass_s3 && event_clear_s3),

@@ -17,8 +17,7 @@ module sdw_sched_park
     input logic                       sched_park_force,
     input logic        [         1:0] sched_park_wait,
     input logic        [NumBooks-1:0] sched_park_hold,
-    input logic                       sched_park_lost_valid,
-    input book_t                      sched_park_lost_book,
+    input logic        [NumBooks-1:0] sched_park_lost_books,
 
     // Results of deferred changes, and books whose waits a clear cancels
     input logic            sched_park_patch_valid,
@@ -159,7 +158,7 @@ module sdw_sched_park
     end else begin
       for (int b = 0; b < NumBooks; b++) begin
         if (patch && (head.ev.book == book_t'(b))) lost_q[b] <= 1'b0;
-        if (sched_park_lost_valid && (sched_park_lost_book == book_t'(b))) lost_q[b] <= 1'b1;
+        if (sched_park_lost_books[b]) lost_q[b] <= 1'b1;
       end
     end
   end

@@ -20,10 +20,9 @@ module sdw_sched_stale
     input epoch_t sched_stale_epoch_s6,
 
     // Errors with no event of the current epoch
-    input logic  sched_stale_lost_valid,
-    input book_t sched_stale_lost_book,
-    input logic  sched_stale_defer_valid,
-    input book_t sched_stale_defer_book,
+    input logic  [NumBooks-1:0] sched_stale_lost_books,
+    input logic                 sched_stale_defer_valid,
+    input book_t                sched_stale_defer_book,
 
     // Clear in S+3
     input logic   sched_stale_clear_valid,
@@ -63,7 +62,7 @@ module sdw_sched_stale
             (sched_stale_epoch_s6 == book_epoch_q[b])) begin
           stale_q[b] <= 1'b1;
         end
-        if (sched_stale_lost_valid && (sched_stale_lost_book == book_t'(b))) begin
+        if (sched_stale_lost_books[b]) begin
           stale_q[b] <= 1'b1;
         end
         if (sched_stale_defer_valid && (sched_stale_defer_book == book_t'(b))) begin
@@ -128,7 +127,7 @@ module sdw_sched_stale
         end else if (sched_stale_raise_s6 && (sched_stale_book_s6 == book_t'(b))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= sched_stale_epoch_s6;
-        end else if ((sched_stale_lost_valid && (sched_stale_lost_book == book_t'(b))) ||
+        end else if (sched_stale_lost_books[b] ||
                      (sched_stale_defer_valid && (sched_stale_defer_book == book_t'(b)))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= book_epoch_q[b];
