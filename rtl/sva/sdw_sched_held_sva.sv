@@ -12,6 +12,7 @@ module sdw_sched_held_sva
     input logic [        1:0] new_needed,
     input logic [        1:0] new_found,
     input logic [Entries-1:0] entry_valid_q,
+    input logic [        1:0][Entries-1:0] direct_hit,
     input logic [Entries-1:0] drainable_q,
     input logic [Entries-1:0] spillable_q,
     input logic               held_sched_drain_valid,
@@ -27,6 +28,15 @@ module sdw_sched_held_sva
   // started, so a write with no entry of its key always finds a free one.
   held_write_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n) (new_needed & ~new_found) == '0);
+
+  // ---------------------------------------------------------------------------
+  // Held level never read stale
+  // ---------------------------------------------------------------------------
+  // Every change of a key whose held write waits finds the entry in its S+3
+  // probe and is routed to it, so no level store write of the key meets the
+  // entry. A write that did would have read the store copy.
+  held_level_never_bypassed :
+  assert property (@(posedge clk) disable iff (!rst_n) direct_hit == '0);
 
   // ---------------------------------------------------------------------------
   // Placement
@@ -52,6 +62,7 @@ bind sdw_sched_held sdw_sched_held_sva #(
     .new_needed            (new_needed),
     .new_found             (new_found),
     .entry_valid_q         (entry_valid_q),
+    .direct_hit            (direct_hit),
     .drainable_q           (drainable_q),
     .spillable_q           (spillable_q),
     .held_sched_drain_valid(held_sched_drain_valid),

@@ -1,0 +1,86 @@
+// =============================================================================
+// sdw_sched_park_sva.sv : parked records and lost levels
+// =============================================================================
+
+module sdw_sched_park_sva
+  import sdw_pkg::*;
+#(
+    parameter int unsigned Depth = 16,
+
+    localparam int unsigned PtrW = $clog2(Depth)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input event_done_t [   Depth-1:0]    entry_q,
+    input logic        [    PtrW-1:0]    head_q,
+    input logic        [      PtrW:0]    fill_q,
+    input logic        [   Depth-1:0][1:0] wait_q,
+    input logic                          push,
+    input book_t                         in_book,
+    input logic        [         1:0]    sched_park_wait,
+    input logic                          sched_park_release_valid,
+    input book_t                         sched_park_release_book,
+    input logic        [NumBooks-1:0]    sched_park_lost_books,
+    input logic        [NumBooks-1:0]    lost_q,
+    input logic                          patch
+);
+
+  // ---------------------------------------------------------------------------
+  // Records released by a clear
+  // ---------------------------------------------------------------------------
+  // A clear must find no earlier record of its book still waiting for a
+  // deferred change, or that record leaves without the level it reports.
+  logic [Depth-1:0] occupied;
+  logic [Depth-1:0] released_unfinished;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      occupied[e] = {1'b0, PtrW'(e) - head_q} < fill_q;
+      released_unfinished[e] = occupied[e] && sched_park_release_valid &&
+                               (entry_q[e].ev.book == sched_park_release_book) &&
+                               (wait_q[e] != '0);
+    end
+  end
+
+  record_released_with_levels :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (released_unfinished == '0) &&
+    !(push && sched_park_release_valid && (in_book == sched_park_release_book) &&
+      (sched_park_wait != '0)));
+
+  // ---------------------------------------------------------------------------
+  // Lost levels
+  // ---------------------------------------------------------------------------
+  // Every book that loses a level in a cycle is marked, whatever else is
+  // lost in that cycle, and the mark stays until a record of the book
+  // carries it.
+  for (genvar b = 0; b < NumBooks; b++) begin : g_book
+    lost_level_marked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sched_park_lost_books[b] |=> lost_q[b]);
+
+    lost_mark_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (lost_q[b] && !(patch && (entry_q[head_q].ev.book == book_t'(b)))) |=> lost_q[b]);
+  end
+
+endmodule
+
+bind sdw_sched_park sdw_sched_park_sva #(
+    .Depth(Depth)
+) u_sdw_sched_park_sva (
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .entry_q                 (entry_q),
+    .head_q                  (head_q),
+    .fill_q                  (fill_q),
+    .wait_q                  (wait_q),
+    .push                    (push),
+    .in_book                 (in_book),
+    .sched_park_wait         (sched_park_wait),
+    .sched_park_release_valid(sched_park_release_valid),
+    .sched_park_release_book (sched_park_release_book),
+    .sched_park_lost_books   (sched_park_lost_books),
+    .lost_q                  (lost_q),
+    .patch                   (patch)
+);
