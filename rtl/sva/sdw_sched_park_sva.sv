@@ -20,6 +20,10 @@ module sdw_sched_park_sva
     input logic        [         1:0]    sched_park_wait,
     input logic                          sched_park_release_valid,
     input book_t                         sched_park_release_book,
+    input logic                          sched_park_patch_valid,
+    input logic        [    PtrW-1:0]    sched_park_patch_index,
+    input logic                          sched_park_patch_wrap,
+    input logic                          sched_park_patch_full,
     input logic        [NumBooks-1:0]    sched_park_lost_books,
     input logic        [NumBooks-1:0]    lost_q,
     input logic                          patch
@@ -47,6 +51,29 @@ module sdw_sched_park_sva
     (released_unfinished == '0) &&
     !(push && sched_park_release_valid && (in_book == sched_park_release_book) &&
       (sched_park_wait != '0)));
+
+  // ---------------------------------------------------------------------------
+  // Errors of deferred changes
+  // ---------------------------------------------------------------------------
+  // An error found when a deferred change is applied makes its book stale
+  // from that event on, so no later event of the book in the same epoch may
+  // have been applied.
+  logic [Depth-1:0] applied_behind_error;
+
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      applied_behind_error[e] =
+          occupied[e] && sched_park_patch_valid &&
+          (sched_park_patch_wrap || sched_park_patch_full) &&
+          ((PtrW'(e) - head_q) > (sched_park_patch_index - head_q)) &&
+          (entry_q[e].ev.book == entry_q[sched_park_patch_index].ev.book) &&
+          (entry_q[e].ev.epoch == entry_q[sched_park_patch_index].ev.epoch) &&
+          (entry_q[e].ev.event_type != EvClear) && !entry_q[e].ev.drop;
+    end
+  end
+
+  no_event_applied_behind_deferred_error :
+  assert property (@(posedge clk) disable iff (!rst_n) applied_behind_error == '0);
 
   // ---------------------------------------------------------------------------
   // Lost levels
@@ -80,6 +107,10 @@ bind sdw_sched_park sdw_sched_park_sva #(
     .sched_park_wait         (sched_park_wait),
     .sched_park_release_valid(sched_park_release_valid),
     .sched_park_release_book (sched_park_release_book),
+    .sched_park_patch_valid  (sched_park_patch_valid),
+    .sched_park_patch_index  (sched_park_patch_index),
+    .sched_park_patch_wrap   (sched_park_patch_wrap),
+    .sched_park_patch_full   (sched_park_patch_full),
     .sched_park_lost_books   (sched_park_lost_books),
     .lost_q                  (lost_q),
     .patch                   (patch)
