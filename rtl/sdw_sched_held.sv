@@ -24,7 +24,7 @@ module sdw_sched_held
     input logic [1:0] sched_held_direct_valid,
     input key_t [1:0] sched_held_direct_key,
 
-    // Overflow changes of the event in S+3 that find a held write
+    // Changes of the event in S+3 that find a held write
     input  logic       [1:0] sched_held_probe_valid,
     input  book_side_t       sched_held_probe_side,
     input  key_t       [1:0] sched_held_probe_key,
