@@ -33,6 +33,8 @@ rtl/sva/sdw_sched_slide_sva.sv
 rtl/sva/sdw_move_ctx_sva.sv
 rtl/sva/sdw_move_sva.sv
 rtl/sva/sdw_sched_held_sva.sv
+rtl/sva/sdw_sched_defer_sva.sv
+rtl/sva/sdw_sched_park_sva.sv
 rtl/sva/sdw_deep_sva.sv
 dv/unit/levelpipe/levelpipe_model.sv
 dv/unit/levelpipe/tb_levelpipe.sv
