@@ -55,14 +55,18 @@ module sdw_sched_park
   logic                       direct;
   logic                       push;
   logic                       pop;
+  logic                       in_clear;
+  logic                       head_clear;
 
   assign head = entry_q[head_q];
   assign in_book = sched_park_done.ev.book;
+  assign in_clear = sched_park_done.ev.event_type == EvClear;
+  assign head_clear = head.ev.event_type == EvClear;
 
   // A record leaves at once unless it is parked or its book already has a
   // record waiting, so the records of one book keep their order
   assign direct  = sched_park_valid && !sched_park_force && (book_fill_q[in_book] == '0) &&
-                   !lost_q[in_book];
+                   (!lost_q[in_book] || in_clear);
   assign push = sched_park_valid && !direct;
   assign pop = (fill_q != '0) && !sched_park_hold[head.ev.book] && (wait_q[head_q] == '0) &&
                !direct;
@@ -138,11 +142,17 @@ module sdw_sched_park
   // ---------------------------------------------------------------------------
   // Level lost by a spill
   // ---------------------------------------------------------------------------
-  // The first record of the book after the slide carries the error
+  // The first record of the book after the slide carries the error. A clear
+  // record never does, and it forgets the mark of its book, because the lost
+  // level belongs to the epoch that the clear ends.
   event_done_t head_patched;
   logic        patch;
+  logic        forget;
+  book_t       forget_book;
 
-  assign patch = pop && lost_q[head.ev.book];
+  assign patch = pop && lost_q[head.ev.book] && !head_clear;
+  assign forget = (direct && in_clear) || (pop && head_clear);
+  assign forget_book = direct ? in_book : head.ev.book;
 
   always_comb begin
     head_patched = head;
@@ -158,6 +168,7 @@ module sdw_sched_park
     end else begin
       for (int b = 0; b < NumBooks; b++) begin
         if (patch && (head.ev.book == book_t'(b))) lost_q[b] <= 1'b0;
+        if (forget && (forget_book == book_t'(b))) lost_q[b] <= 1'b0;
         if (sched_park_lost_books[b]) lost_q[b] <= 1'b1;
       end
     end

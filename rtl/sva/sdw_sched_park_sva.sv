@@ -26,7 +26,11 @@ module sdw_sched_park_sva
     input logic                          sched_park_patch_full,
     input logic        [NumBooks-1:0]    sched_park_lost_books,
     input logic        [NumBooks-1:0]    lost_q,
-    input logic                          patch
+    input logic                          patch,
+    input logic                          forget,
+    input book_t                         forget_book,
+    input logic                          park_egress_valid,
+    input event_done_t                   park_egress_done
 );
 
   // ---------------------------------------------------------------------------
@@ -80,7 +84,7 @@ module sdw_sched_park_sva
   // ---------------------------------------------------------------------------
   // Every book that loses a level in a cycle is marked, whatever else is
   // lost in that cycle, and the mark stays until a record of the book
-  // carries it.
+  // carries it or a clear of the book forgets it.
   for (genvar b = 0; b < NumBooks; b++) begin : g_book
     lost_level_marked :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -88,8 +92,15 @@ module sdw_sched_park_sva
 
     lost_mark_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (lost_q[b] && !(patch && (entry_q[head_q].ev.book == book_t'(b)))) |=> lost_q[b]);
+      (lost_q[b] && !(patch && (entry_q[head_q].ev.book == book_t'(b))) &&
+       !(forget && (forget_book == book_t'(b)))) |=> lost_q[b]);
   end
+
+  // A clear's record shows the book valid and carries no error
+  clear_record_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (park_egress_valid && (park_egress_done.ev.event_type == EvClear)) |->
+    (!park_egress_done.ev.stale && (park_egress_done.ev.error == ErrNone)));
 
 endmodule
 
@@ -113,5 +124,9 @@ bind sdw_sched_park sdw_sched_park_sva #(
     .sched_park_patch_full   (sched_park_patch_full),
     .sched_park_lost_books   (sched_park_lost_books),
     .lost_q                  (lost_q),
-    .patch                   (patch)
+    .patch                   (patch),
+    .forget                  (forget),
+    .forget_book             (forget_book),
+    .park_egress_valid       (park_egress_valid),
+    .park_egress_done        (park_egress_done)
 );
