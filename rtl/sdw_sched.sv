@@ -360,19 +360,26 @@ module sdw_sched
   // The first change deeper than the window goes out in S+3, so its result
   // is back in S+5 with the slot A read. Only a modify with both changes
   // there needs the S+4 slot, and its record takes the late path.
+  logic          ovf_pick0_s3;
+  logic          ovf_pick1_s3;
   logic          ovf_event_s3;
   logic          ovf_clear_s3;
   logic          ovf_first1_s3;
   level_change_t ovf_change_s3;
 
-  assign ovf0_s3 = event_pass_s3 && event_commit_s3 && !event_clear_s3 &&
-                   ordtab_sched_event_s3.change0.valid && (loc0_s3 == LocOvf);
-  assign ovf1_s3 = event_pass_s3 && event_commit_s3 && !event_clear_s3 &&
-                   ordtab_sched_event_s3.change1.valid && (loc1_s3 == LocOvf);
-  assign ovf_event_s3 = ovf0_s3 || ovf1_s3;
+  // A drop by a wrap found in S+5 settles late in the cycle, so it only
+  // gates the overflow request and never picks the port's owner or fields
+  assign ovf_pick0_s3 = event_pass_s3 && !event_clear_s3 &&
+                        ordtab_sched_event_s3.change0.valid && (loc0_s3 == LocOvf);
+  assign ovf_pick1_s3 = event_pass_s3 && !event_clear_s3 &&
+                        ordtab_sched_event_s3.change1.valid && (loc1_s3 == LocOvf);
+  assign ovf0_s3 = ovf_pick0_s3 && event_commit_s3;
+  assign ovf1_s3 = ovf_pick1_s3 && event_commit_s3;
+  assign ovf_event_s3 = ovf_pick0_s3 || ovf_pick1_s3;
   assign ovf_clear_s3 = event_pass_s3 && event_clear_s3;
   assign ovf_first1_s3 = !ovf0_s3;
-  assign ovf_change_s3 = ovf0_s3 ? ordtab_sched_event_s3.change0 : ordtab_sched_event_s3.change1;
+  assign ovf_change_s3 = ovf_pick0_s3 ? ordtab_sched_event_s3.change0 :
+                                        ordtab_sched_event_s3.change1;
 
   // ---------------------------------------------------------------------------
   // Event record, S+3 to S+4
@@ -424,7 +431,7 @@ module sdw_sched
       change1_s4.valid <= ordtab_sched_event_s3.change1.valid && event_commit_s3 && !event_clear_s3;
       loc0_s4 <= loc0_s3;
       loc1_s4 <= loc1_s3;
-      ovf_a_s4 <= ovf_event_s3;
+      ovf_a_s4 <= ovf0_s3 || ovf1_s3;
       ovf_b_s4 <= ovf0_s3 && ovf1_s3;
       ovf_first1_s4 <= ovf_first1_s3;
       moving_s4 <= moving_s3;
@@ -745,6 +752,7 @@ module sdw_sched
       .clk                     (clk),
       .rst_n                   (rst_n),
       .sched_overflow_event_s3 (ovf_event_s3),
+      .sched_overflow_commit_s3(event_commit_s3),
       .sched_overflow_clear_s3 (ovf_clear_s3),
       .sched_overflow_side_s3  (event_side_s3),
       .sched_overflow_change_s3(ovf_change_s3),

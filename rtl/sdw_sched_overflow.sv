@@ -11,6 +11,7 @@ module sdw_sched_overflow
 
     // Event changes, S+3 and S+4
     input logic          sched_overflow_event_s3,
+    input logic          sched_overflow_commit_s3,
     input logic          sched_overflow_clear_s3,
     input book_side_t    sched_overflow_side_s3,
     // Only the key and the deltas go to the store
@@ -71,15 +72,20 @@ module sdw_sched_overflow
     sched_ovf_op        = move_overflow_op;
     owner_s0            = OwnNone;
     overflow_move_ready = 1'b0;
+    // The S+3 slot of a dropped event stays idle
     if (sched_overflow_event_s3 || sched_overflow_clear_s3) begin
-      sched_ovf_op_valid     = 1'b1;
+      sched_ovf_op_valid     = sched_overflow_clear_s3 || sched_overflow_commit_s3;
       sched_ovf_op           = '0;
       sched_ovf_op.kind      = sched_overflow_clear_s3 ? OvfClear : OvfUpdate;
       sched_ovf_op.book_side = sched_overflow_side_s3;
       sched_ovf_op.key       = sched_overflow_change_s3.key;
       sched_ovf_op.dqty      = sched_overflow_change_s3.dqty;
       sched_ovf_op.dcount    = sched_overflow_change_s3.dcount;
-      owner_s0               = sched_overflow_clear_s3 ? OwnClear : OwnEvent0;
+      if (sched_overflow_clear_s3) begin
+        owner_s0 = OwnClear;
+      end else if (sched_overflow_commit_s3) begin
+        owner_s0 = OwnEvent0;
+      end
     end else if (sched_overflow_second_s4) begin
       sched_ovf_op_valid     = 1'b1;
       sched_ovf_op           = '0;
