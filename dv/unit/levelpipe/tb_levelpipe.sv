@@ -1306,9 +1306,37 @@ module tb_levelpipe;
   end
 
   // Watchdog
+  // Stop a run that retires no event, accepted append or overflow result for
+  // StallLimit cycles while events are queued or in flight or the move engine
+  // is busy. The limit is far above the longest legal wait, printed at the end.
+  localparam longint StallLimit = 20000;
+
+  longint stall_cycles;
+  longint stall_longest = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || sched_egress_valid_s6 || ovf_result.valid ||
+        (ladder_sched_result_s4.valid && ladder_sched_result_s4.kind == LadAppend &&
+         ladder_sched_result_s4.append_accepted)) begin
+      stall_cycles = 0;
+    end else if (pending.size() != 0 || staged_valid || expected.size() != 0 ||
+                 u_sched.u_move.pending_q != '0 || (|u_sched.u_move.ctx_busy)) begin
+      stall_cycles++;
+      if (stall_cycles > stall_longest) stall_longest = stall_cycles;
+      if (stall_cycles >= StallLimit) begin
+        $display("ERROR cycle %0d: watchdog, no progress for %0d cycles with %0d events queued and %0d in flight",
+                 cycle, stall_cycles, pending.size() + int'(staged_valid), expected.size());
+        $display("levelpipe: %0d passed, %0d failed", passed, failed + 1);
+        $finish;
+      end
+    end
+  end
+
+  final $display("stall: longest wait %0d cycles, limit %0d", stall_longest, StallLimit);
+
   initial begin
     #40000000;
-    $display("ERROR: watchdog");
+    $display("ERROR: watchdog, time limit");
     $display("levelpipe: %0d passed, %0d failed", passed, failed + 1);
     $finish;
   end
