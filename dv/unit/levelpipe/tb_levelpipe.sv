@@ -1306,18 +1306,17 @@ module tb_levelpipe;
   end
 
   // Watchdog
-  // Stop a run that retires no event, accepted append or overflow result for
+  // Stop a run that retires no event and returns no overflow result for
   // StallLimit cycles while events are queued or in flight or the move engine
-  // is busy. The limit is far above the longest legal wait, printed at the end.
+  // is busy. Appends do not count, because a stalled refill can repeat an
+  // empty one forever. The longest wait of a run is printed at its end.
   localparam longint StallLimit = 20000;
 
   longint stall_cycles;
   longint stall_longest = 0;
 
   always @(posedge clk) begin
-    if (!rst_n || sched_egress_valid_s6 || ovf_result.valid ||
-        (ladder_sched_result_s4.valid && ladder_sched_result_s4.kind == LadAppend &&
-         ladder_sched_result_s4.append_accepted)) begin
+    if (!rst_n || sched_egress_valid_s6 || ovf_result.valid) begin
       stall_cycles = 0;
     end else if (pending.size() != 0 || staged_valid || expected.size() != 0 ||
                  u_sched.u_move.pending_q != '0 || (|u_sched.u_move.ctx_busy)) begin
