@@ -96,10 +96,11 @@ mutants:
 	@echo "mutants: scripts/mutants_run.sh (copies and logs in $(BUILD)/mutants)"
 	@scripts/mutants_run.sh
 
-# Bounded proofs of the two waived rows, outside CI because of their run time
+# Equivalence proofs of the rows that survive every test, outside CI because
+# of their run time
 mutants-proofs:
-	@echo "mutants: proofs of M12 and M26 (logs in $(BUILD)/mutants)"
+	@echo "mutants: eqy proofs of M12 and M26 (logs in $(BUILD)/mutants)"
 	@status=0; \
-	MUTANT_TIMEOUT=7200 scripts/mutants_run.sh --tests sby:refill_tail_default M12 || status=1; \
-	MUTANT_TIMEOUT=7200 scripts/mutants_run.sh --tests sby:find_first_word M26 || status=1; \
+	MUTANT_TIMEOUT=7200 scripts/mutants_run.sh --tests eqy:refill_tail_default M12 || status=1; \
+	MUTANT_TIMEOUT=7200 scripts/mutants_run.sh --tests eqy:find_first_word M26 || status=1; \
 	exit $$status

@@ -67,6 +67,21 @@ not_evidence="didn't converge"
 
 start_time=$SECONDS
 
+# Stops a process and everything below it. Each process is frozen before its
+# children are listed, so nothing in the tree can start another one meanwhile.
+stop_tree() {
+  local frozen=() queue=("$1") pid child
+  while ((${#queue[@]} > 0)); do
+    pid=${queue[0]}
+    queue=("${queue[@]:1}")
+    kill -STOP "$pid" 2> /dev/null || continue
+    frozen+=("$pid")
+    for child in $(ps -o pid= --ppid "$pid"); do queue+=("$child"); done
+  done
+  ((${#frozen[@]} > 0)) && kill -KILL "${frozen[@]}" 2> /dev/null
+  return 0
+}
+
 fail_early() {
   echo "mutants: $1"
   echo "mutants: 0 killed, 0 equivalent, 0 survived, 1 error"
@@ -86,7 +101,7 @@ list_rows() {
 import csv, sys
 override = sys.argv[2].split()
 wanted = set(sys.argv[3:])
-weight = {"top": 0, "sby": 1, "ladder": 2, "levelpipe": 3, "snap": 4, "regs": 5}
+weight = {"top": 0, "levelpipe": 1, "ladder": 2, "eqy": 3, "sby": 3, "snap": 4, "regs": 5}
 rows = []
 with open(sys.argv[1], newline="") as handle:
     for row in csv.DictReader(handle):
@@ -187,7 +202,7 @@ for row in rows:
         continue
     first = row["tests"].split()[0].replace(":", "-")
     state = pathlib.Path(baseline, first + ".result")
-    if state.exists() and state.read_text().startswith(("pass", "proved")):
+    if state.exists() and state.read_text().startswith(("pass", "proved", "bounded")):
         row["in_ci"] = "yes"
     elif state.exists():
         row["in_ci"] = f"no, {first} fails unmutated"
@@ -249,10 +264,25 @@ test_logs() {
   esac
 }
 
-# Prints pass, killed or error, with the reason on the same line
+# First line of a check's simulation logs that shows a failure
+first_failure() {
+  test_logs "$1" "$2" | tr '\n' '\0' |
+    xargs -0 -r grep -h -E "$evidence" 2> /dev/null | grep -v "$not_evidence" |
+    head -n 1 | cut -c1-160
+}
+
+# A fresh executable in the object folder means the build passed
+built() {
+  [[ -n $(find "$1/$(test_folder "$2")/obj" -maxdepth 1 -type f -perm -u+x \
+    -newer "$1/.started" 2> /dev/null | head -n 1) ]]
+}
+
+# Prints pass, killed or error, with the reason on the same line. With a
+# fourth argument of early, the check is stopped at the first failure in its
+# simulation logs, which is used only where the unmutated run printed none.
 run_simulation() {
-  local spec=$1 copy=$2 log=$3 status=0
-  local script name top_test="" top_events="" summary failed hit
+  local spec=$1 copy=$2 log=$3 mode=${4:-full} status=0
+  local script name top_test="" top_events="" summary failed hit check
   script=$(test_script "$spec")
   name=$(test_name "$spec")
   if [[ $spec == top:* ]]; then
@@ -275,16 +305,28 @@ run_simulation() {
     fi
     # Line-buffered output keeps what a simulation printed before a
     # timeout command inside the check stopped it
-    timeout -k 30 "$limit" stdbuf -oL -eL bash "$script" < /dev/null > "$log" 2>&1
-  ) || status=$?
+    exec timeout -k 30 "$limit" stdbuf -oL -eL bash "$script" < /dev/null > "$log" 2>&1
+  ) &
+  check=$!
+  while kill -0 "$check" 2> /dev/null; do
+    if [[ $mode == early ]] && built "$copy" "$spec"; then
+      hit=$(first_failure "$copy" "$spec")
+      if [[ -n $hit ]]; then
+        stop_tree "$check"
+        wait "$check" 2> /dev/null
+        echo "killed, $hit (stopped at the first failure)"
+        return
+      fi
+    fi
+    sleep 2
+  done
+  wait "$check" || status=$?
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     echo "error, stopped at the wall-clock limit of $limit s"
     return
   fi
 
-  # A fresh executable in the object folder means the build passed
-  if [[ -z $(find "$copy/$(test_folder "$spec")/obj" -maxdepth 1 -type f -perm -u+x \
-    -newer "$copy/.started" 2> /dev/null | head -n 1) ]]; then
+  if ! built "$copy" "$spec"; then
     hit=$(grep -h -m1 -E '%Error|error:' "$copy/$(test_folder "$spec")"/*build.log \
       "$copy/$(test_folder "$spec")"/logs/build.log "$log" 2> /dev/null | head -n 1 | cut -c1-160)
     echo "error, build failed: ${hit:-no message}"
@@ -302,9 +344,7 @@ run_simulation() {
     echo "pass"
     return
   fi
-  hit=$(test_logs "$copy" "$spec" | tr '\n' '\0' |
-    xargs -0 -r grep -h -E "$evidence" 2> /dev/null | grep -v "$not_evidence" |
-    head -n 1 | cut -c1-160)
+  hit=$(first_failure "$copy" "$spec")
   if [[ -n $hit ]]; then
     echo "killed, $hit"
   else
@@ -317,7 +357,7 @@ run_simulation() {
 run_proof() {
   local spec=$1 gold=$2 gate=$3 log=$4 status=0
   local tool=${spec%%:*} name=${spec#*:}
-  local folder=$gate.$tool config
+  local folder=$gate.$tool config options
   config=dv/formal/$tool/$name.$tool
   if [[ ! -f $gold/$config ]]; then
     echo "undecided, $config is missing"
@@ -331,15 +371,26 @@ run_proof() {
   mkdir -p "$folder"
   ln -s "$gold" "$folder/gold"
   ln -s "$gate" "$folder/gate"
-  (cd "$folder" && timeout -k 30 "$limit" "$tool" -f -d proof "gold/$config" \
+  options=(-f -d proof)
+  [[ $tool == eqy ]] && options+=(-j "$JOBS")
+  (cd "$folder" && timeout -k 30 "$limit" "$tool" "${options[@]}" "gold/$config" \
     < /dev/null > "$log" 2>&1) || status=$?
+  # A bounded miter that finds no difference is no proof
   if [[ $status -eq 124 || $status -eq 137 ]]; then
     echo "undecided, stopped at the wall-clock limit of $limit s"
+  elif [[ $tool == eqy ]]; then
+    if [[ $status -eq 0 ]] && grep -q 'Successfully proved designs equivalent' "$log"; then
+      echo "proved by eqy, $(grep -c 'Proved equivalence of partition' "$log") partitions"
+    elif grep -q 'partitions not equivalent' "$log"; then
+      echo "differs, $(grep -m1 'partitions not equivalent' "$log" | sed 's/.*partition //' | cut -c1-120)"
+    else
+      echo "undecided, eqy exit $status $(grep -m1 -E 'Could not prove|ERROR|error' "$log" | cut -c1-120)"
+    fi
   elif [[ $status -eq 0 ]] && grep -q 'DONE (PASS' "$log"; then
     if grep -qE '^mode +bmc' "$gold/$config"; then
-      echo "proved, bounded to $(awk '$1 == "depth" {print $2}' "$gold/$config") cycles from the zero state"
+      echo "bounded, no difference in $(awk '$1 == "depth" {print $2}' "$gold/$config") cycles from the zero state"
     else
-      echo "proved, unbounded"
+      echo "proved by sby, $(awk '$1 == "mode" {print $2}' "$gold/$config") with $(grep -A1 '^\[engines\]' "$gold/$config" | tail -n 1)"
     fi
   elif grep -q 'DONE (FAIL' "$log"; then
     echo "differs, $(grep -m1 -E 'Assert failed|failed assertion' "$log" | cut -c1-120)"
@@ -349,9 +400,11 @@ run_proof() {
 }
 
 run_check() {
+  local mode=full
+  [[ -f $work/baseline/${1//:/-}.quiet ]] && mode=early
   case $1 in
-    sby:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
-    *) run_simulation "$@" ;;
+    sby:* | eqy:*) run_proof "$1" "$work/baseline/copy" "$2" "$3" ;;
+    *) run_simulation "$1" "$2" "$3" "$mode" ;;
   esac
 }
 
@@ -363,7 +416,7 @@ run_check() {
 baseline_job() {
   local spec=$1 tag=${1//:/-} began=$SECONDS verdict state
   state=$work/baseline/$tag.result
-  if [[ $spec == sby:* ]]; then
+  if [[ $spec == sby:* || $spec == eqy:* ]]; then
     # The unmutated design must prove equal to itself
     verdict=$(run_proof "$spec" "$work/baseline/copy" "$work/baseline/$tag.copy" \
       "$work/baseline/$tag.log")
@@ -371,9 +424,15 @@ baseline_job() {
     verdict=$(run_simulation "$spec" "$work/baseline/$tag.copy" "$work/baseline/$tag.log")
   fi
   case $verdict in
-    pass | proved*) ;;
+    pass | proved* | bounded*) ;;
     *) verdict="fails, $verdict" ;;
   esac
+
+  # A check whose unmutated logs show no failure line can stop a mutant at
+  # its first one
+  if [[ $verdict == pass ]]; then
+    [[ -z $(first_failure "$work/baseline/$tag.copy" "$spec") ]] && touch "$work/baseline/$tag.quiet"
+  fi
   echo "$verdict in $((SECONDS - began)) s" > "$state.tmp"
   mv "$state.tmp" "$state"
 }
@@ -382,7 +441,7 @@ baseline_state() {
   local state=$work/baseline/${1//:/-}.result
   if [[ ! -f $state ]]; then
     echo waiting
-  elif [[ $(cat "$state") == pass* || $(cat "$state") == proved* ]]; then
+  elif [[ $(cat "$state") =~ ^(pass|proved|bounded) ]]; then
     echo pass
   else
     echo fails
@@ -407,11 +466,11 @@ mutant_job() {
         break
         ;;
       proved*)
-        outcome="equivalent, $spec ${verdict#proved, }"
+        outcome="equivalent, $spec ${verdict#proved }"
         break
         ;;
       pass) passed="$passed $spec" ;;
-      differs*) passed="$passed $spec ($verdict)" ;;
+      differs* | bounded*) passed="$passed $spec ($verdict)" ;;
       *)
         outcome="error in $spec: ${verdict#error, }"
         break
@@ -456,11 +515,6 @@ running() {
 }
 
 # A stopped pass stops its checks too
-stop_tree() {
-  local child
-  for child in $(ps -o pid= --ppid "$1"); do stop_tree "$child"; done
-  kill "$1" 2> /dev/null
-}
 trap 'for job in $(jobs -p); do stop_tree "$job"; done; exit 130' INT TERM
 
 for spec in "${needed[@]}"; do
@@ -525,13 +579,7 @@ for row in "${ordered[@]}"; do
   mark=""
   case $result in
     killed*) killed=$((killed + 1)) ;;
-    equivalent*)
-      equivalent=$((equivalent + 1))
-      if [[ $waived != waived && -z $override ]]; then
-        mark=" (needs a waiver)"
-        [[ $in_ci == yes ]] && blocking=$((blocking + 1))
-      fi
-      ;;
+    equivalent*) equivalent=$((equivalent + 1)) ;;
     survived*)
       survived=$((survived + 1))
       if [[ $waived == waived ]]; then

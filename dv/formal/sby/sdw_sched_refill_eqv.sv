@@ -64,6 +64,7 @@ module sdw_sched_refill_eqv
     output logic                  cmp_ovf_find_valid,
     output book_side_t            cmp_ovf_find_side,
     output key_t                  cmp_ovf_find_key,
+    output logic                  cmp_ovf_find_urgent,
     output logic                  cmp_read_valid,
     output book_side_t            cmp_read_side,
     output key_t                  cmp_read_key,
@@ -86,6 +87,7 @@ module sdw_sched_refill_eqv
   logic                  refill_ovf_find_valid;
   book_side_t            refill_ovf_find_side;
   key_t                  refill_ovf_find_key;
+  logic                  refill_ovf_find_urgent;
   logic                  refill_deep_read_valid;
   book_side_t            refill_deep_read_side;
   key_t                  refill_deep_read_key;
@@ -167,23 +169,24 @@ module sdw_sched_refill_eqv
   end
 
   always_comb begin
-    cmp_find_valid     = reset_seen && refill_deep_find_valid_f0;
-    cmp_find_tag       = cmp_find_valid ? refill_deep_find_tag_f0 : '0;
-    cmp_find_side      = cmp_find_valid ? refill_deep_find_side_f0 : '0;
-    cmp_find_key       = cmp_find_valid ? refill_deep_find_key_f0 : '0;
-    cmp_find_anchor    = cmp_find_valid ? refill_deep_find_anchor_f0 : '0;
-    cmp_ovf_find_valid = reset_seen && refill_ovf_find_valid;
-    cmp_ovf_find_side  = cmp_ovf_find_valid ? refill_ovf_find_side : '0;
-    cmp_ovf_find_key   = cmp_ovf_find_valid ? refill_ovf_find_key : '0;
-    cmp_read_valid     = reset_seen && refill_deep_read_valid;
-    cmp_read_side      = cmp_read_valid ? refill_deep_read_side : '0;
-    cmp_read_key       = cmp_read_valid ? refill_deep_read_key : '0;
-    cmp_read_forward   = cmp_read_valid && refill_deep_read_forward;
-    cmp_sel_valid      = reset_seen && refill_sched_sel_valid;
-    cmp_sel_book       = cmp_sel_valid ? refill_sched_sel_book : '0;
-    cmp_op_valid       = reset_seen && refill_sched_op_valid;
-    cmp_op             = cmp_op_valid ? refill_sched_op : '0;
-    cmp_search         = reset_seen && refill_regs_search;
+    cmp_find_valid      = reset_seen && refill_deep_find_valid_f0;
+    cmp_find_tag        = cmp_find_valid ? refill_deep_find_tag_f0 : '0;
+    cmp_find_side       = cmp_find_valid ? refill_deep_find_side_f0 : '0;
+    cmp_find_key        = cmp_find_valid ? refill_deep_find_key_f0 : '0;
+    cmp_find_anchor     = cmp_find_valid ? refill_deep_find_anchor_f0 : '0;
+    cmp_ovf_find_valid  = reset_seen && refill_ovf_find_valid;
+    cmp_ovf_find_side   = cmp_ovf_find_valid ? refill_ovf_find_side : '0;
+    cmp_ovf_find_key    = cmp_ovf_find_valid ? refill_ovf_find_key : '0;
+    cmp_ovf_find_urgent = cmp_ovf_find_valid && refill_ovf_find_urgent;
+    cmp_read_valid      = reset_seen && refill_deep_read_valid;
+    cmp_read_side       = cmp_read_valid ? refill_deep_read_side : '0;
+    cmp_read_key        = cmp_read_valid ? refill_deep_read_key : '0;
+    cmp_read_forward    = cmp_read_valid && refill_deep_read_forward;
+    cmp_sel_valid       = reset_seen && refill_sched_sel_valid;
+    cmp_sel_book        = cmp_sel_valid ? refill_sched_sel_book : '0;
+    cmp_op_valid        = reset_seen && refill_sched_op_valid;
+    cmp_op              = cmp_op_valid ? refill_sched_op : '0;
+    cmp_search          = reset_seen && refill_regs_search;
   end
 
 endmodule
