@@ -490,7 +490,7 @@ mutant_job() {
 # The unmutated checks start first. A row starts once every check it names
 # has passed unmutated, and is not run if one of them fails there.
 mkdir -p "$work/baseline"
-rm -f "$work"/baseline/*.result "$work"/*.result "$work/jobs"
+rm -f "$work"/baseline/*.result "$work"/baseline/*.quiet "$work"/*.result "$work/jobs" "$work/test_jobs"
 mapfile -t rows < <(list_rows)
 [[ ${#rows[@]} -gt 0 ]] || fail_early "no rows selected"
 
@@ -523,11 +523,15 @@ for spec in "${needed[@]}"; do
 done
 
 # A number written into the file jobs in the work folder changes the checks
-# at a time for the rest of the pass.
+# at a time for the rest of the pass, and one in test_jobs the build jobs of
+# every check started after it.
 pending=("${rows[@]}")
 while ((${#pending[@]} > 0)); do
   if [[ -f $work/jobs ]] && [[ $(cat "$work/jobs") =~ ^[1-9][0-9]*$ ]]; then
     parallel=$(cat "$work/jobs")
+  fi
+  if [[ -f $work/test_jobs ]] && [[ $(cat "$work/test_jobs") =~ ^[1-9][0-9]*$ ]]; then
+    export JOBS=$(cat "$work/test_jobs")
   fi
   left=()
   for row in "${pending[@]}"; do
