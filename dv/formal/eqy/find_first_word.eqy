@@ -14,9 +14,31 @@ read_slang gate/rtl/sdw_pkg.sv gate/rtl/sdw_deep_find.sv gold/dv/formal/sby/sdw_
 prep -flatten -top sdw_deep_find_eqv
 zinit -all
 
+# Second-word read path, which the mutant changes in cycles whose result
+# masks it, so it is proved as one sequential partition
+[match *]
+gold-nomatch u_find.next_rel_f0
+gold-nomatch u_find.next_rel_f1
+gold-nomatch u_find.next_valid_f1
+gold-nomatch u_find.read_rel_f1
+gold-nomatch u_find.read_rel_f2
+gold-nomatch u_find.read_rel_f3
+gold-nomatch u_find.read_valid_f1
+gold-nomatch u_find.read_word_f1
+gold-nomatch u_find.read_beyond_f1
+gold-nomatch u_find.find_leaf_addr1_f1
+gold-nomatch u_find.leaf_find_data1_f2
+gold-nomatch u_find.gate1_f2
+gold-nomatch u_find.next_bits_f2
+gold-nomatch u_find.next_hits_f2
+gold-nomatch u_find.next_hits_f3
+gold-nomatch u_find.next_num_f3
+gold-nomatch leaf_addr1_f1
+gold-nomatch leaf_data1_f2
+
 [strategy sat]
 use sat
-depth 5
+depth 1
 
 [strategy pdr]
 use sby

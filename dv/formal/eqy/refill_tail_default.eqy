@@ -16,7 +16,7 @@ zinit -all
 
 [strategy sat]
 use sat
-depth 5
+depth 1
 
 [strategy pdr]
 use sby
