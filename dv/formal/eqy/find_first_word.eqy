@@ -17,6 +17,8 @@ zinit -all
 # Second-word read path, which the mutant changes in cycles whose result
 # masks it, so it is proved as one sequential partition
 [match *]
+gold-nomatch u_find.next_below_f0
+gold-nomatch u_find.next_inside_f0
 gold-nomatch u_find.next_rel_f0
 gold-nomatch u_find.next_rel_f1
 gold-nomatch u_find.next_valid_f1
