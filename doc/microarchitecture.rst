@@ -332,11 +332,12 @@ overflow occupancy plus the side's levels outside the overflow store exceeds
 192 (the store's 256 entries less a margin of 64), one cycle before the
 trigger. A spill can then fill the store, and a level it loses is reported in
 that record. The margin covers levels created by events of other books while
-the slide waits. The park buffer holds 8 records. A record of a book that
+the slide waits. The park buffer holds 16 records. A record of a book that
 already has one parked joins the buffer behind it, and the buffer sends its
 head once the book has no slide pending, in a cycle that no direct record
 uses. When a lost level finds no parked record, the next record of the book
-carries the error.
+carries the error. A clear's record never carries that mark, and the clear
+drops it, because the lost level belonged to the old book.
 
 A book is also blocked while one of its sides has fewer than 4 ladder levels,
 an unfinished refill and more levels than its ladder holds. The refill fetches
@@ -366,20 +367,22 @@ its store part is held or deferred as the table below shows.
 =================================================  ===============================
 Moving change                                      Store part
 =================================================  ===============================
-Applied by the ladder, overflow under *P*          Deferred (delta)
+Applied by the ladder, overflow under *P* only     Deferred (delta)
 Applied by the ladder, overflow under *A* only     Deferred (delta)
 Other changes applied by the ladder                Held write (absolute level)
 Below the ladder                                   Deferred (delta), record parked
 Any change of a key already deferred               Deferred (delta)
 =================================================  ===============================
 
-A change whose key lies in the overflow store under *A* or *P* may have a copy
-there (the spill's copy, or the level a restore has not taken yet) that an
-absolute write would duplicate or leave behind, so it is deferred. The
-exception is a key in the overflow store under *A* and better than the window
-under *P*, which is held. Such a level cannot have existed when the slide was
-decided, because it would have been the touch, so it has no copy. A held
-write of a moving change therefore never has a stored copy. Held writes of
+Here "only" means that the key lies in the window under the other anchor. A
+change whose key lies in the overflow store under one anchor and in the
+window under the other may have a copy there (the spill's copy, or the level a
+restore has not taken yet) that an absolute write would duplicate or leave
+behind, so it is deferred. A key better than the window under either anchor is
+held. Such a level cannot have existed when the slide was decided, because it
+would have been the touch, so it has no copy, and a delta applied before the
+move would find no level to change. A held write of a moving change therefore
+never has a stored copy. Held writes of
 moving changes that arrive while the context moves land once it has let the
 side go and the anchor covers the key, which re-checks them against *A'*.
 
@@ -396,9 +399,10 @@ key waits. A key in the window is read, changed and written through slot B in
 an even cycle that events and restores leave, and a deeper key is changed by
 an overflow update in a cycle that events and the engine leave on that port.
 A change issued in the last two cycles holds off a fast slide and a context
-plan of its side, like a held drain. A key better than the window has no level
-in either store, because a live level there would be the touch with its slide
-still pending, so such a change is dropped. The level store and the overflow
+plan of its side, like a held drain. Placement never defers a key better
+than the window, and a head whose key is better than the window when it is
+applied is dropped. The checker ``dropped_head_leaves_no_level`` asserts that
+such a drop leaves no level behind. The level store and the overflow
 update ignore a change of an absent level that does not create it (the level
 a full store took back from a spill). The level after the change is written
 into the parked record, and a wrap or a full overflow store marks that record
