@@ -190,7 +190,10 @@ always belongs to the level store. The level store address is the key's low
 The first change of an event that belongs to the overflow store is sent there
 as an update in S+3, so its result returns in S+5 beside the slot A read. A
 modify whose two changes both belong there sends the second in S+4, and its
-record takes the late path. A clear sends a clear of its book in S+3. The
+record takes the late path. A clear sends a clear of its book in S+3. An
+event dropped in S+3 because a wrap of its book was found in S+5 leaves the
+port idle in that cycle. The wrap flag leaves the level store late in the
+cycle, so it only gates the request and never selects the port's owner. The
 overflow store takes one op per cycle, and its owners are listed in the table
 below.
 
