@@ -368,28 +368,33 @@ findings.
        or in the level store as a phantom.
      - High
      - A side emptied during a slide keeps its anchor until the engine lets
-       it go, and its book is blocked meanwhile. Known issue K35.
-     - ``slide_dr1`` (a side that loses its last level while it slides)
+       it go, and its book is blocked meanwhile. The first level created on
+       it afterwards re-anchors it without counting a slide.
+     - ``slide_dr1`` (a side that loses its last level while it slides),
+       ``slide_refill``, which fails on a new fault (known issue K40)
    * - C3
      - A held deep level is pushed out of the ladder, and a later change
        below the ladder reads the stale level from the store.
      - High
      - Every change looks up the held buffer in S+3 and takes the held level,
-       and refills stop while a held entry lies behind the ladder. The case
-       where the probe misses is known issue K36.
-     - No test reproduces the case
+       and refills stop while a held entry lies behind the ladder. The checker
+       ``held_level_never_bypassed`` asserts that no store write bypasses a
+       waiting held write. Known issue K36.
+     - ``held_drop`` (does not reach a failure), checker in every test
    * - C4
      - A clear right behind an event with a deferred change releases that
        event's parked record without its level values.
      - High
-     - Not fixed. Known issue K31.
-     - None yet
+     - Not fixed. Known issue K31. The checker
+       ``record_released_with_levels`` fires on the case.
+     - ``clear_behind_defer`` (fails)
    * - C5
      - A quantity wrap or a full overflow store found when a deferred change
        is applied arrives after later events of the book were applied.
      - High
-     - Not fixed. Known issue K32.
-     - None yet
+     - Not fixed. Known issue K32. The checker
+       ``no_event_applied_behind_deferred_error`` fires on the case.
+     - ``defer_errors`` (fails)
    * - C6
      - The sliding book's own events take overflow entries ahead of its
        spill, so the wrong level is lost and the wrong records carry the
@@ -416,8 +421,10 @@ findings.
      - The reserve of a sliding side is not refilled while its events keep
        emptying ladder levels.
      - Medium
-     - Not fixed. Known issue K34.
-     - None yet
+     - A sliding side refills from the keys that both its anchor and its plan
+       keep in the window. Other levels still wait for the slide (K34).
+     - ``slide_refill``, ``deep_refill``, ``slide_drain``, ``levelpipe``
+       unit test
    * - C10
      - The specification still described the held book.
      - Low
@@ -435,4 +442,4 @@ findings.
        took back is not defined.
      - Low
      - Such a change is reported like a level lost by a spill.
-     - None yet
+     - ``defer_errors`` (fails on K32)
