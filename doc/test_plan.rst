@@ -91,102 +91,124 @@ A paced test offers one beat every 2 cycles and requires ``s_axis_tready`` to
 stay high while a beat is offered after the first acceptance. A test with the
 latency limit requires every record within 10 cycles.
 
-================  ====  =========================================  ==============================
-Test              Seed  Stimulus                                   Own criterion
-================  ====  =========================================  ==============================
-uc1_mixed         1     1,000,000 events of the mixed flow across  Paced, latency limit, maximum
-                        16 books                                   latency printed
-drain             2     6,000 events of the drain flow, in which   Paced, latency limit
-                        500 sparse levels on one side are built
-                        and drained at one book's full rate
-modify_stream     3     20,000 events of the modify stream, in     Paced, latency limit
-                        which the best level's lone order is
-                        moved below the ladder on every event
-errors            4     100,000 events of the error flow, then a   Paced, latency limit. Every
-                        reset and one directed case for each       error row that is built (1 to
-                        built error row, then the register rules   9) is raised, ERR_WINDOW
-                                                                   never
-corners           5     The directed cases of section 3.1, then a  Paced, latency limit, intended
-                        reset and 5,000 events of the crossed      end state reached
-                        flow
-backpressure      6     150,000 mixed events with random gaps and  Nothing lost or duplicated,
-                        random ``m_axis_tready``                   latency printed only
-burst             7     150,000 mixed events offered back to back  ``s_axis_tready`` falls at
-                                                                   least once, latency limit
-reset             8     Mixed flow, reset asserted mid-cycle with  Paced, all checks hold after
-                        records in flight, then 20,000 events      the second reset
-                        more from a new seed
-fill              9     Fill flow until 32,768 live orders         Paced, 32,768 orders reached
-                                                                   unless the model predicts
-                                                                   ERR_STASH_FULL
-recovery          10    300,000 events of the recovery flow, then  Paced, latency limit, at least
-                        a readback of every book                   20 clears
-stash_recovery    11    Recovery flow on books 0 to 13 with an     Paced, latency limit. Book 14
-                        exhausted stash on book 14 and a gap on    raises ERR_STASH_FULL, both
-                        book 15, each cleared and replayed under   books recover, readback
-                        traffic, then a readback
-many_clears       17    150,000 events with 40 clears and          Paced, latency limit
-                        replays of book 1, then a readback
-clear_wait        12    Sixteen clears of book 3 within one        Section 3.5
-                        scrubber pass
-clear_race        13    Clears right behind deletes, executes and  Paced, latency limit, no
-                        modifies that start refills, 24 cases      stale book, readback
-anchor_release    14    Sides emptied at full rate, then an add    Paced, latency limit, no
-                        5,000 ticks away, 24 cases                 error in the model
-reset_edges       15    Resets with the output stalled, during     Section 3.6
-                        initialization and during a clear wait
-snapshot          16    Walks of every book after mixed traffic    Section 3.7
-                        and through the 500-level drain
-sliding_cases     18    Sides whose window empties while overflow  Paced, latency limit, no
-                        holds their levels, and clears right       stale book, readback
-                        behind better-price slides, sliding on
-ovf_recovery      19    100,000 events of the overflow fill flow,  Paced, latency limit,
-                        sliding on, then a readback                ERR_OVF_FULL raised
-uc3_limit_move    21    60,000 events of the jump flow, in which   Paced, latency limit, slide
-                        the touch of one book moves 1,500 ticks    checks, at least 100 jumps
-                        worse or better in one event while the     each way and 100 slides of 1
-                        other books trade                          to 4 levels
-uc3_walk          22    300,000 events of the guard-band walk      Paced, latency limit, slide
-                        over all 16 books                          checks, at least 2,000 slides
-                                                                   and 500 of 1 to 4 levels
-ovf_fill          23    24,000 events of the one-book overflow     Paced, latency limit, slide
-                        fill. Input stops at each ERR_OVF_FULL,    checks, at least 4 fills, by
-                        and the registers are read with nothing    new levels and by a slide
-                        in flight
-slide_corners     24    The directed cases of section 3.2, then    Latency limit, slide checks,
-                        every order deleted best first             intended end state
-slide_drain       25    Review case S1: 81 levels at the touch     Latency limit, slide checks,
-                        and 128 at the far end of the window, an   a slide of 128 levels
-                        add 65 ticks better that spills the 128,
-                        the best 34 levels deleted one per event
-                        while it runs, then every order deleted
-empty_ladder      26    Ladders drained at one book's full rate    Latency limit, slide checks,
-                        above levels that lie below them, one      no stale book, section 3.9
-                        event of the side in the gap, 16 cases
-window_empty      27    Windows emptied while the overflow store   Latency limit, slide checks,
-                        holds levels of their side, 12 cases       no stale book, section 3.9
-modify_window     28    Orders moved from the ladder to beyond     Latency limit, slide checks,
-                        the window and back, both sides, all 16    no stale book, section 3.9
-                        books interleaved
-deep_refill       29    Sides of 60 levels, the deeper half or     Latency limit, slide checks,
-                        two thirds past the window, drained by     refill time, section 3.9
-                        deletes and executes, 6 cases
-slide_dr1         30    Review cases R1 and R2 on both sides, a    Latency limit, slide checks,
-                        worse slide through the move engine, and   snapshots of both books
-                        a side that loses its last level while it
-                        slides
-slide_dr5         31    Review case R5 on both sides: an add 600   Latency limit, slide checks,
-                        ticks better that spills 4 levels, then    latency of every event
-                        22 events of its book on ladder levels
-held_many         32    A 120-level spill of book 15 while 12      Latency limit, slide checks,
-                        other books add a best level 450 ticks     snapshots of all books,
-                        better than their touch, then 400 events   OVF_LEVEL and CNT_SLIDE
-slide_many_sides  33    16 sides sliding at once and 4 again,      Latency limit, slide checks,
-                        second slides during and after the first,  snapshots after each phase
-                        and a staggered phase
-slide_flow_rate   34    100,000 events of a one-book band walk,    Paced, latency limit, slide
-                        70 percent on the walking book             checks, refill time
-================  ====  =========================================  ==============================
+==================  ====  =========================================  ==============================
+Test                Seed  Stimulus                                   Own criterion
+==================  ====  =========================================  ==============================
+uc1_mixed           1     1,000,000 events of the mixed flow across  Paced, latency limit, maximum
+                          16 books                                   latency printed
+drain               2     6,000 events of the drain flow, in which   Paced, latency limit
+                          500 sparse levels on one side are built
+                          and drained at one book's full rate
+modify_stream       3     20,000 events of the modify stream, in     Paced, latency limit
+                          which the best level's lone order is
+                          moved below the ladder on every event
+errors              4     100,000 events of the error flow, then a   Paced, latency limit. Every
+                          reset and one directed case for each       error row that is built (1 to
+                          built error row, then the register rules   9) is raised, ERR_WINDOW
+                                                                     never
+corners             5     The directed cases of section 3.1, then a  Paced, latency limit, intended
+                          reset and 5,000 events of the crossed      end state reached
+                          flow
+backpressure        6     150,000 mixed events with random gaps and  Nothing lost or duplicated,
+                          random ``m_axis_tready``                   latency printed only
+burst               7     150,000 mixed events offered back to back  ``s_axis_tready`` falls at
+                                                                     least once, latency limit
+reset               8     Mixed flow, reset asserted mid-cycle with  Paced, all checks hold after
+                          records in flight, then 20,000 events      the second reset
+                          more from a new seed
+fill                9     Fill flow until 32,768 live orders         Paced, 32,768 orders reached
+                                                                     unless the model predicts
+                                                                     ERR_STASH_FULL
+recovery            10    300,000 events of the recovery flow, then  Paced, latency limit, at least
+                          a readback of every book                   20 clears
+stash_recovery      11    Recovery flow on books 0 to 13 with an     Paced, latency limit. Book 14
+                          exhausted stash on book 14 and a gap on    raises ERR_STASH_FULL, both
+                          book 15, each cleared and replayed under   books recover, readback
+                          traffic, then a readback
+many_clears         17    150,000 events with 40 clears and          Paced, latency limit
+                          replays of book 1, then a readback
+clear_wait          12    Sixteen clears of book 3 within one        Section 3.5
+                          scrubber pass
+clear_race          13    Clears right behind deletes, executes and  Paced, latency limit, no
+                          modifies that start refills, 24 cases      stale book, readback
+anchor_release      14    Sides emptied at full rate, then an add    Paced, latency limit, no
+                          5,000 ticks away, 24 cases                 error in the model
+reset_edges         15    Resets with the output stalled, during     Section 3.6
+                          initialization and during a clear wait
+snapshot            16    Walks of every book after mixed traffic    Section 3.7
+                          and through the 500-level drain
+sliding_cases       18    Sides whose window empties while overflow  Paced, latency limit, no
+                          holds their levels, and clears right       stale book, readback
+                          behind better-price slides, sliding on
+ovf_recovery        19    100,000 events of the overflow fill flow,  Paced, latency limit,
+                          sliding on, then a readback                ERR_OVF_FULL raised
+uc3_limit_move      21    60,000 events of the jump flow, in which   Paced, latency limit, slide
+                          the touch of one book moves 1,500 ticks    checks, at least 100 jumps
+                          worse or better in one event while the     each way and 100 slides of 1
+                          other books trade                          to 4 levels
+uc3_walk            22    300,000 events of the guard-band walk      Paced, latency limit, slide
+                          over all 16 books                          checks, at least 2,000 slides
+                                                                     and 500 of 1 to 4 levels
+ovf_fill            23    24,000 events of the one-book overflow     Paced, latency limit, slide
+                          fill. Input stops at each ERR_OVF_FULL,    checks, at least 4 fills, by
+                          and the registers are read with nothing    new levels and by a slide
+                          in flight
+slide_corners       24    The directed cases of section 3.2, then    Latency limit, slide checks,
+                          every order deleted best first             intended end state
+slide_drain         25    Review case S1: 81 levels at the touch     Latency limit, slide checks,
+                          and 128 at the far end of the window, an   a slide of 128 levels
+                          add 65 ticks better that spills the 128,
+                          the best 34 levels deleted one per event
+                          while it runs, then every order deleted
+empty_ladder        26    Ladders drained at one book's full rate    Latency limit, slide checks,
+                          above levels that lie below them, one      no stale book, section 3.9
+                          event of the side in the gap, 16 cases
+window_empty        27    Windows emptied while the overflow store   Latency limit, slide checks,
+                          holds levels of their side, 12 cases       no stale book, section 3.9
+modify_window       28    Orders moved from the ladder to beyond     Latency limit, slide checks,
+                          the window and back, both sides, all 16    no stale book, section 3.9
+                          books interleaved
+deep_refill         29    Sides of 60 levels, the deeper half or     Latency limit, slide checks,
+                          two thirds past the window, drained by     refill time, section 3.9
+                          deletes and executes, 6 cases
+slide_dr1           30    Review cases R1 and R2 on both sides, a    Latency limit, slide checks,
+                          worse slide through the move engine, and   snapshots of both books
+                          a side that loses its last level while it
+                          slides
+slide_dr5           31    Review case R5 on both sides: an add 600   Latency limit, slide checks,
+                          ticks better that spills 4 levels, then    latency of every event
+                          22 events of its book on ladder levels
+held_many           32    A 120-level spill of book 15 while 12      Latency limit, slide checks,
+                          other books add a best level 450 ticks     snapshots of all books,
+                          better than their touch, then 400 events   OVF_LEVEL and CNT_SLIDE
+slide_many_sides    33    16 sides sliding at once and 4 again,      Latency limit, slide checks,
+                          second slides during and after the first,  snapshots after each phase
+                          and a staggered phase
+slide_flow_rate     34    100,000 events of a one-book band walk,    Paced, latency limit, slide
+                          70 percent on the walking book             checks, refill time
+clear_behind_defer  35    A slide whose event changes a level below  Slide checks, snapshots, no
+                          the ladder in a moved word, with a clear   latency limit
+                          of its book 2, 4 or 6 cycles behind, both
+                          sides, 60 rounds
+defer_errors        36    Deferred changes that wrap a quantity or   Stale flags, error registers,
+                          find the overflow store full, followed by  snapshots, no latency limit
+                          events of the book every 2 cycles
+held_drop           37    A held ladder level pushed out of the      Slide checks, snapshots, no
+                          ladder by better adds and changed again    latency limit
+                          below it before its slide ends, 16 rounds
+double_loss         38    A deferred change and a held write that    Error counters, sticky errors,
+                          lose levels to a full overflow store,      snapshots, no latency limit
+                          swept over 0 to 40 cycles of alignment
+slide_refill        39    Deletes and executes at the full rate on   Refill time, CNT_SLIDE,
+                          a sliding side with deep levels, and       OVF_LEVEL, snapshots
+                          sides emptied during their own slide
+defer_better        40    Levels created better than the window      Snapshots, OVF_LEVEL, no
+                          right behind a slide's trigger             latency limit
+==================  ====  =========================================  ==============================
+
+Tests 35 to 40 do not check the latency limit, because a record parked behind
+a deferred change has no latency bound and the scoreboard cannot tell those
+records apart. Every test turns the input stall check off.
 
 Every test also measures the refill time of section 3.8.
 
