@@ -69,21 +69,82 @@ clean:
 # -----------------------------------------------------------------------------
 # Synthesis
 # -----------------------------------------------------------------------------
-SYNTH_WORK := $(CURDIR)/$(BUILD)/synth
+SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth
+SYNTH_UNITS := sdw_regs sdw_ingress sdw_egress sdw_ordtab sdw_ovf sdw_deep sdw_ladder sdw_sched
+RTL_FILES   := $(shell grep -v '^//' $(RTL_F))
+FLOW_MAKE    = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+NETLIST      = results/asap7/$(1)/base/1_2_yosys.v
+STAT         = $(SYNTH_WORK)/$(1)/reports/asap7/$(2)/base/synth_stat.txt
 
-.PHONY: synth
+# Parameters that sdw_top sets on its units
+UNIT_PARAMS_sdw_deep := TagW 4
 
-synth:
+.PHONY: synth synth-tools
+
+synth-tools:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow directory"; exit 1; }
+
+ifeq ($(TOP),sdw_top)
+
+# One Yosys run of the whole block needs more memory than a 23 GB machine
+# has, so every unit is synthesized alone and the netlists are joined under
+# the top's own netlist. Timing is then run on the joined netlist, so paths
+# that cross units are timed, though synthesis did not size their drivers
+# for the load beyond the unit's port.
+synth: $(SYNTH_WORK)/whole/paths.log
+	@syn/report.sh $(SYNTH_WORK)/whole/reports/asap7/sdw_top/base $(SYNTH_WORK)/whole/paths.log \
+	  $(call STAT,glue,sdw_top) $(foreach unit,$(SYNTH_UNITS),$(call STAT,$(unit),$(unit)))
+
+# A unit reads only its own files, so a change elsewhere leaves its netlist
+.SECONDEXPANSION:
+$(SYNTH_WORK)/%/netlist.v: $$(shell syn/unit_files.sh $$*) syn/config.mk syn/constraint.sdc | synth-tools
+	@mkdir -p $(@D)
+	@echo "synth: unit $* (log in $(BUILD)/synth/$*/flow.log)"
+	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(UNIT_PARAMS_$*)" \
+	  VERILOG_FILES="$(addprefix $(CURDIR)/,$(filter rtl/%,$^))" \
+	  $(@D)/$(call NETLIST,$*) > $(@D)/flow.log 2>&1 || { \
+	  tail -n 30 $(@D)/flow.log; echo "synth: unit $* failed"; exit 1; }
+	@cp $(@D)/$(call NETLIST,$*) $@
+
+# OpenSTA reads no parameters on an instance, so the ones that Yosys writes
+# on the units' black boxes are dropped
+$(SYNTH_WORK)/glue/netlist.v: $(RTL_FILES) syn/config.mk syn/constraint.sdc | synth-tools
+	@mkdir -p $(@D)
+	@echo "synth: sdw_top with its units as black boxes (log in $(BUILD)/synth/glue/flow.log)"
+	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_BLACKBOXES="$(SYNTH_UNITS)" \
+	  $(@D)/$(call NETLIST,sdw_top) > $(@D)/flow.log 2>&1 || { \
+	  tail -n 30 $(@D)/flow.log; echo "synth: sdw_top failed"; exit 1; }
+	@awk '/^  sdw_[a-z_]+ #\($$/ { cell = $$1; skip = 1; next } \
+	  skip && /^  \) [A-Za-z_][A-Za-z0-9_]* \($$/ { print "  " cell " " $$2 " ("; skip = 0; next } \
+	  !skip' $(@D)/$(call NETLIST,sdw_top) > $@
+	@! grep -q '#(' $@ || { echo "synth: parameters left in $@"; exit 1; }
+
+$(SYNTH_WORK)/whole/paths.log: $(SYNTH_WORK)/glue/netlist.v $(foreach unit,$(SYNTH_UNITS),$(SYNTH_WORK)/$(unit)/netlist.v)
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@echo "synth: timing of the joined netlist (log in $(BUILD)/synth/whole/flow.log)"
+	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_NETLIST_FILES="$^" \
+	  synth-report > $(@D)/flow.log 2>&1 || { \
+	  tail -n 30 $(@D)/flow.log; echo "synth: timing failed"; exit 1; }
+	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_NETLIST_FILES="$^" \
+	  run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $@.tmp 2>&1 || { \
+	  tail -n 30 $@.tmp; echo "synth: path report failed"; exit 1; }
+	@mv $@.tmp $@
+
+else
+
+synth: synth-tools
 	@mkdir -p $(SYNTH_WORK)
 	@echo "synth: OpenROAD flow on $(TOP), ASAP7 (log in $(BUILD)/synth/flow.log)"
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
-	  DESIGN_NAME=$(TOP) synth-report > $(SYNTH_WORK)/flow.log 2>&1 || { \
+	@$(FLOW_MAKE) WORK_HOME=$(SYNTH_WORK) DESIGN_NAME=$(TOP) synth-report > $(SYNTH_WORK)/flow.log 2>&1 || { \
 	  tail -n 30 $(SYNTH_WORK)/flow.log; echo "synth: failed"; exit 1; }
-	@$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_WORK) \
-	  DESIGN_NAME=$(TOP) run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $(SYNTH_WORK)/paths.log 2>&1 || { \
+	@$(FLOW_MAKE) WORK_HOME=$(SYNTH_WORK) DESIGN_NAME=$(TOP) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $(SYNTH_WORK)/paths.log 2>&1 || { \
 	  tail -n 30 $(SYNTH_WORK)/paths.log; echo "synth: path report failed"; exit 1; }
-	@syn/report.sh $(SYNTH_WORK)/reports/asap7/$(TOP)/base $(SYNTH_WORK)/paths.log
+	@syn/report.sh $(SYNTH_WORK)/reports/asap7/$(TOP)/base $(SYNTH_WORK)/paths.log \
+	  $(SYNTH_WORK)/reports/asap7/$(TOP)/base/synth_stat.txt
+
+endif
 
 # -----------------------------------------------------------------------------
 # Mutants

@@ -4,9 +4,12 @@
 # =============================================================================
 set -euo pipefail
 
-reports=${1:?usage: report.sh REPORTS_DIR PATHS_LOG}
-paths_log=${2:?usage: report.sh REPORTS_DIR PATHS_LOG}
-stat_file=$reports/synth_stat.txt
+usage="usage: report.sh REPORTS_DIR PATHS_LOG STAT_FILE..."
+reports=${1:?$usage}
+paths_log=${2:?$usage}
+shift 2
+(($# > 0)) || { echo "$usage" >&2; exit 1; }
+stat_files=("$@")
 timing_file=$reports/1_Post_synthesis.rpt
 
 fail() {
@@ -14,19 +17,39 @@ fail() {
   exit 1
 }
 
-for file in "$stat_file" "$timing_file" "$paths_log"; do
+for file in "${stat_files[@]}" "$timing_file" "$paths_log"; do
   [[ -s $file ]] || fail "missing or empty $file"
 done
 
 # -----------------------------------------------------------------------------
-# Cell, flop and macro counts
+# Cell, flop and macro counts and area
 # -----------------------------------------------------------------------------
-cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$stat_file")
-flops=$(awk '$3 ~ /^DFF.*_ASAP7_/ { sum += $1; found = 1 } END { if (found) print sum }' "$stat_file")
-macros=$(awk '$3 ~ /^fake(ram|regfile)/ { sum += $1 } END { print sum + 0 }' "$stat_file")
-
-[[ $cells =~ ^[0-9]+$ ]] || fail "no cell count in $stat_file"
-[[ $flops =~ ^[0-9]+$ ]] || fail "no flop count in $stat_file"
+# A netlist whose units are black boxes counts them as cells, so those are
+# taken off
+count() {
+  awk "$1" "$2"
+}
+cells=0
+flops=0
+macros=0
+area=0
+for file in "${stat_files[@]}"; do
+  file_cells=$(count '$NF == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$file")
+  file_boxes=$(count 'NF == 2 && $1 ~ /^[0-9]+$/ && $2 ~ /^\\?sdw_/ { sum += $1 } END { print sum + 0 }' "$file")
+  file_flops=$(count '$3 ~ /^DFF.*_ASAP7_/ { sum += $1 } END { print sum + 0 }' "$file")
+  file_macros=$(count '$3 ~ /^fake(ram|regfile)/ { sum += $1 } END { print sum + 0 }' "$file")
+  file_area=$(count '/^ *Chip area for module / { print $NF; exit }' "$file")
+  [[ $file_cells =~ ^[0-9]+$ ]] || fail "no cell count in $file"
+  # A netlist of black boxes alone has no area line
+  if [[ -z $file_area && $file_cells == "$file_boxes" ]]; then
+    file_area=0
+  fi
+  [[ $file_area =~ ^[0-9]+(\.[0-9]+)?$ ]] || fail "no chip area in $file"
+  cells=$((cells + file_cells - file_boxes))
+  flops=$((flops + file_flops))
+  macros=$((macros + file_macros))
+  area=$(awk -v a="$area" -v b="$file_area" 'BEGIN { printf "%.1f", a + b }')
+done
 
 # -----------------------------------------------------------------------------
 # Worst setup slack and its path
@@ -79,6 +102,7 @@ printf '%-20s %s\n' \
   "cells"             "$cells" \
   "flops"             "$flops" \
   "macros"            "$macros" \
+  "area"              "$area um^2" \
   "worst setup slack" "$worst ps (corner ${corner:-none})" \
   "worst path start"  "$start" \
   "worst path end"    "$end"
