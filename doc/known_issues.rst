@@ -32,14 +32,14 @@ reasoning or by a probe. Each line gives the reason.
        one after the other, so a slide of at most 4 levels takes about 26
        cycles from its trigger's acceptance on average, of which about 10
        pass before the decision. This is the third look at the figure, and no
-       local change fits the budget. In ``uc3_walk`` (seed 22) 2,987 of
+       local change fits the budget. In ``uc3_walk`` (seed 22) 2,988 of
        12,879 slides of at most 4 levels took over 24 cycles (at most 59),
        2,378 records came late (at most 39 cycles, 904 of them behind a slide
        of their own book) and ``s_axis_tready`` was low for 1,821 cycles with
        a beat offered, where the design that held the sliding book had 12,381
        late records and 10,485 such cycles. ``slide_flow_rate`` (seed 34)
-       gives 1,434 of 4,621 slides over 24 cycles (at most 66), 6,354 late
-       records (at most 57 cycles) and 7,005 held-off cycles. In
+       gives 1,435 of 4,621 slides over 24 cycles (at most 66), 6,357 late
+       records (at most 57 cycles) and 7,007 held-off cycles. In
        ``slide_dr5`` (seed 31) every record came within 8 cycles, while its
        two 4-level spills took 46 and 44 cycles.
    * - K2
@@ -178,7 +178,9 @@ reasoning or by a probe. Each line gives the reason.
        before the trigger. Events of the book already started behind the
        trigger are applied, where the model treats them as events of a stale
        book (review finding A10). ``ovf_fill`` reports all three of its spills
-       on the spilling event.
+       on the spilling event. ``double_loss`` (seed 38) fails on this with 79
+       record mismatches, and CNT_ERR reads 7 after its second round where the
+       model gives 6.
    * - K15
      - A modify with both changes deeper than the window that wraps a
        quantity or finds the overflow store full does not drop the book's
@@ -256,10 +258,10 @@ reasoning or by a probe. Each line gives the reason.
        cycles, at most 41, 55 late records, at most 41 cycles) reads an
        OVF_LEVEL high water of 8 where the model gives 9, and
        ``sliding_cases`` (records at most 29 cycles late) reads 21 where the
-       model gives 20 (K17). In ``slide_drain`` a spill of 128 levels took 335
-       cycles, 209 records came late (at most 342 cycles, 52 behind the slide
-       of their own book and 157 with no slide pending), and 70 deletes left a
-       visible deficit for up to 427 cycles (K34).
+       model gives 20 (K17). In ``slide_drain`` the slowest slide took 337
+       cycles, 209 records came late (at most 344 cycles, 52 behind the slide
+       of their own book and 157 with no slide pending), and 74 of 211
+       deletes left a visible deficit for up to 423 cycles (K34).
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.
@@ -285,17 +287,24 @@ reasoning or by a probe. Each line gives the reason.
      - ``deep_refill`` fails on refill time and latency.
      - Sides drained through levels whose deeper half lies in the overflow
        store. All 772 records equal the model and no ladder ran empty above
-       levels, but 145 of 406 deletes and executes left a visible deficit for
-       up to 341 cycles against the 8-cycle figure, and 104 records came late
-       (at most 135 cycles). Each delete of a far level starts a slide, whose
-       context stops the side's refills, and a sliding side's reserve is not
-       refilled until its slide ends (K34). Before events of a sliding book
-       were let through, 75 deletes left a deficit of up to 103 cycles.
+       levels, but 138 of 406 deletes and executes left a visible deficit for
+       up to 341 cycles against the 8-cycle figure, and 106 records came late
+       (at most 107 cycles). Each delete of a far level starts a slide, and
+       the side's levels in the overflow store wait for that slide to end
+       (K34).
    * - K31
      - A clear right behind an event with a deferred change sends that
        event's record without its level values (review finding C4).
      - The clear drops the book's deferred changes and releases their parked
-       records as they stand. Shown by reasoning, and no test reaches it.
+       records as they stand, and its store clear removes the level the
+       change needs. The clear can start 2 cycles behind the change, before
+       the change is known to defer, so no ingress block can stop it. A fix
+       must keep the book's levels until its deferred changes are evaluated,
+       while the slide may still be moving the level between the stores.
+       ``clear_behind_defer`` (seed 35) reaches it, and the checker
+       ``record_released_with_levels`` stops the run at the first such round.
+       Run past the checker, 32 of its 60 rounds sent the record with count
+       and quantity 0.
    * - K32
      - An error found when a deferred change is applied comes after later
        events of the book (review finding C5).
@@ -303,7 +312,10 @@ reasoning or by a probe. Each line gives the reason.
        parked record and makes the book stale, but events of the book that
        started behind the deferred one were already applied, where the model
        drops them. This is the case of K14 and K15 for deferred changes.
-       Shown by reasoning, and no test reaches it.
+       ``defer_errors`` (seed 36) reaches it, and the checker
+       ``no_event_applied_behind_deferred_error`` stops the run at the first
+       such event. Run past the checker, it gave 24 record mismatches, some
+       of them from K39.
    * - K33
      - One sliding book can hold the input of every book (review finding C7).
      - Every book is blocked at ingress while the held-write buffer, the
@@ -313,32 +325,63 @@ reasoning or by a probe. Each line gives the reason.
        moving. Adds at about 10 new prices during a limit move can take the
        held credit.
    * - K34
-     - The reserve of a sliding side is not refilled until its slide ends
-       (review finding C9).
-     - A slide context stops its side's refills. While the side's events
-       keep emptying ladder levels, only the block of a side with fewer than
-       4 ladder levels protects it. ``slide_flow_rate`` (seed 34) had 435 of
-       45,527 deletes and executes leave a visible deficit for up to 31
-       cycles, and K28 shows the effect on a drain.
-   * - K35
-     - A side emptied during its slide keeps its anchor until the slide ends,
-       and CNT_SLIDE can then differ from the model.
-     - The anchor is released when the engine lets the side go. Levels added
-       meanwhile by events already started can start a further slide that the
-       model does not make. ``slide_dr1`` (seed 30) reads CNT_SLIDE 20 where
-       the model gives 18, with every record and snapshot equal to the model.
+     - Levels of a sliding side outside the part of the window that both
+       anchors keep are not refilled until its slide ends (review finding
+       C9).
+     - A sliding side refills from the keys in [max(*A*, *P*), min(*A*, *P*) +
+       4,095]. The restore or spill range, the side's overflow levels, and
+       sides with a held write in a store or a deferred change wait, and the
+       engine kills the side's refills when it plans. ``slide_flow_rate``
+       (seed 34) had 403 of 45,527 deletes and executes leave a visible
+       deficit, for up to 16 cycles (435, up to 31 cycles, before sliding
+       sides refilled). K28 and K24 (``slide_drain``) show the effect on
+       drains that reach the overflow store.
    * - K36
-     - A held level that later drops out of the ladder can be read stale.
-     - A change below the ladder takes a held entry's level only when the S+3
-       probe finds the entry. A change whose probe misses it reads the store
-       copy. Shown by reasoning only (review finding C3), and no test
-       reaches it.
-   * - K37
-     - A level lost by a deferred change and one lost by a held write in the
-       same cycle report one error.
-     - Only one of the two lost-level reports is kept. This was found by
-       reasoning and no test reaches it.
-   * - K38
-     - A deferred change whose key is better than the window when it is
-       applied is dropped.
-     - No level can live there by the placement rules, which no test checks.
+     - A held level that later drops out of the ladder could be read stale
+       (review finding C3).
+     - Every change of an event probes the held writes in S+3 and takes a
+       held entry's level, and the checker ``held_level_never_bypassed``
+       asserts in every test that no store write bypasses a waiting held
+       write. ``held_drop`` (seed 37) builds the case in 16 rounds and every
+       record and walk equals the model, so no failing sequence is known. It
+       is not proved.
+   * - K39
+     - A change 2 cycles behind a better slide's trigger is placed under the
+       old anchor.
+     - When the spill then fills the overflow store, the trigger's record
+       carries the error and the new level of the later event is kept, where
+       the Window section gives the error to the event that creates the
+       level. ``defer_errors`` and ``double_loss`` show it.
+   * - K40
+     - A side emptied during its own slide keeps 4 levels in the overflow
+       store that the model does not hold.
+     - Found by ``slide_refill`` (seed 39). The checker
+       ``ovf_deeper_than_window`` stops the run when books 8 to 13 empty a
+       side during its slide. Run past the checker, OVF_LEVEL reads 144 and
+       160 against the model's 120 and 140, and walks end with 6 and 4 levels
+       where the model has 2 and 4, while every record and CNT_SLIDE equal
+       the model. Not traced. In its drain rounds 146 of 160 deletes left a
+       visible deficit over 8 cycles (at most 121) before sliding sides
+       refilled, and 85 (at most 37) after.
+   * - K41
+     - A level lost after the last record of its book before a clear is
+       reported on no record.
+     - The clear drops the lost-level mark, because a clear's record must
+       carry no error of the old book, so ERR_OVF_FULL can count lower than
+       the model. ``double_loss`` (seed 38) shows events applied behind a
+       lost spill level (K14), with 79 record mismatches, and these hide
+       whether two losses in one cycle are both counted. Both losses are kept
+       per book by design, and the checkers ``lost_level_marked`` and
+       ``lost_mark_kept`` hold in every test.
+   * - K42
+     - A refill issued in the S+4 cycle of an event with a held or deferred
+       change on a side that is not sliding survives that cycle's kill.
+     - Found by reasoning, and no test reaches it.
+   * - K43
+     - The ``deepfind`` unit test assumes the level store's leaf timing.
+     - The summary bit is taken to change at the end of the update cycle and
+       the leaf word one cycle later, as the Level Store and Refill section
+       states, and this is not checked against ``sdw_deep``. A search that
+       meets an update emptying a word of its side in its request cycle is
+       checked only as a prefix of the occupied keys with the exhausted flag
+       set (about 1,100 searches per seed).
