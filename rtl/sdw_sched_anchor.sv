@@ -60,8 +60,21 @@ module sdw_sched_anchor
   logic [NumBookSides-1:0] anchor_moved_q;
   logic [NumBookSides-1:0] release_wait_q;
   logic [NumBookSides-1:0] release_late;
+  logic [NumBookSides-1:0] side_kept;
+  logic                    release_now_s5;
   logic                    sel_anchor_valid_q[2];
   key_t                    sel_anchor_key_q  [2];
+
+  // ---------------------------------------------------------------------------
+  // Sides that keep an emptied anchor
+  // ---------------------------------------------------------------------------
+  // Held and deferred changes of a side are located against its anchor when
+  // they land. A side that empties before they have landed therefore keeps
+  // its anchor, as a sliding side does, because otherwise the deletes of
+  // levels that a slide spilled would be sent to the level store and the
+  // spilled copies would stay in the overflow store.
+  assign side_kept      = sched_anchor_sliding | defer_anchor_side_busy | held_anchor_side_busy;
+  assign release_now_s5 = sched_anchor_release_s5 && !side_kept[sched_anchor_release_side_s5];
 
   // ---------------------------------------------------------------------------
   // Anchor in S+3
@@ -76,7 +89,7 @@ module sdw_sched_anchor
       anchor_sched_valid_s3 = 1'b1;
       anchor_sched_key_s3   = slide_anchor_switch_key;
     end
-    if ((sched_anchor_release_s5 && (sched_anchor_release_side_s5 == sched_anchor_side_s3)) ||
+    if ((release_now_s5 && (sched_anchor_release_side_s5 == sched_anchor_side_s3)) ||
         release_late[sched_anchor_side_s3]) begin
       anchor_sched_valid_s3 = 1'b0;
     end
@@ -117,7 +130,7 @@ module sdw_sched_anchor
     if (slide_anchor_switch_valid && !sched_anchor_orphan[slide_anchor_switch_side]) begin
       anchor_key_d[slide_anchor_switch_side] = slide_anchor_switch_key;
     end
-    if (sched_anchor_release_s5) begin
+    if (release_now_s5) begin
       anchor_valid_d[sched_anchor_release_side_s5] = 1'b0;
     end
     anchor_valid_d = anchor_valid_d & ~release_late;
@@ -125,7 +138,7 @@ module sdw_sched_anchor
       if (ladder_anchor_result_s4.kind == LadClear) begin
         anchor_valid_d[book_side(ladder_anchor_result_s4.book, SideBid)] = 1'b0;
         anchor_valid_d[book_side(ladder_anchor_result_s4.book, SideAsk)] = 1'b0;
-      end else if (ladder_empty_s4 && !sched_anchor_sliding[ladder_side_s4]) begin
+      end else if (ladder_empty_s4 && !side_kept[ladder_side_s4]) begin
         anchor_valid_d[ladder_side_s4] = 1'b0;
       end
     end
@@ -134,8 +147,7 @@ module sdw_sched_anchor
   // ---------------------------------------------------------------------------
   // Late release
   // ---------------------------------------------------------------------------
-  // A side that empties while it slides is released once it is free, if it
-  // is still empty then
+  // A kept side is released once it is free, if it is still empty then
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
       release_late[s] = release_wait_q[s] && !sched_anchor_sliding[s] &&
@@ -151,9 +163,9 @@ module sdw_sched_anchor
       release_wait_q <= '0;
     end else begin
       for (int s = 0; s < NumBookSides; s++) begin
-        if ((sched_anchor_empty_s5 && sched_anchor_sliding[s] &&
+        if ((sched_anchor_empty_s5 && side_kept[s] &&
              (sched_anchor_side_s5 == book_side_t'(s))) ||
-            (ladder_empty_s4 && sched_anchor_sliding[s] &&
+            (ladder_empty_s4 && side_kept[s] &&
              (ladder_side_s4 == book_side_t'(s)))) begin
           release_wait_q[s] <= 1'b1;
         end else if (!sched_anchor_sliding[s] && !defer_anchor_side_busy[s] &&
