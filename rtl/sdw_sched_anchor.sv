@@ -68,11 +68,10 @@ module sdw_sched_anchor
   // ---------------------------------------------------------------------------
   // Sides that keep an emptied anchor
   // ---------------------------------------------------------------------------
-  // Held and deferred changes of a side are located against its anchor when
-  // they land. A side that empties before they have landed therefore keeps
-  // its anchor, as a sliding side does, because otherwise the deletes of
-  // levels that a slide spilled would be sent to the level store and the
-  // spilled copies would stay in the overflow store.
+  // A side that empties while it slides or has held or deferred changes
+  // keeps its anchor, because those changes are located against it when they
+  // land. Released early, deletes of spilled levels would go to the level
+  // store and leave their copies in the overflow store.
   assign side_kept      = sched_anchor_sliding | defer_anchor_side_busy | held_anchor_side_busy;
   assign release_now_s5 = sched_anchor_release_s5 && !side_kept[sched_anchor_release_side_s5];
 

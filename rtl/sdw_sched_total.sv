@@ -137,9 +137,8 @@ module sdw_sched_total
   // Release of an emptied side
   // ---------------------------------------------------------------------------
   // The side becomes empty with this event, so its anchor goes now. A late
-  // event is a modify, which leaves a level behind. A side emptied while it
-  // slides keeps its anchor until the slide ends, because the engine and the
-  // held and deferred changes of the side are placed against it.
+  // event is a modify, which leaves a level behind. The anchor unit keeps the
+  // anchor of a side that still slides or has held or deferred changes.
   assign total_sched_empty_s5 = sched_total_valid_s5 && sched_total_commit_s5 &&
                                 !sched_total_clear_s5 && !sched_total_late_s5 &&
                                 sched_total_anchor_valid[sched_total_side_s5] &&
