@@ -371,7 +371,8 @@ findings.
        it go, and its book is blocked meanwhile. The first level created on
        it afterwards re-anchors it without counting a slide.
      - ``slide_dr1`` (a side that loses its last level while it slides),
-       ``slide_refill``, which fails on a new fault (known issue K40)
+       ``slide_refill``, which found that a side emptied while its deferred
+       changes still drained lost its anchor too early
    * - C3
      - A held deep level is pushed out of the ladder, and a later change
        below the ladder reads the stale level from the store.

@@ -334,8 +334,10 @@ reasoning or by a probe. Each line gives the reason.
        engine kills the side's refills when it plans. ``slide_flow_rate``
        (seed 34) had 403 of 45,527 deletes and executes leave a visible
        deficit, for up to 16 cycles (435, up to 31 cycles, before sliding
-       sides refilled). K28 and K24 (``slide_drain``) show the effect on
-       drains that reach the overflow store.
+       sides refilled). In ``slide_refill`` (seed 39) 85 deletes and
+       executes of sliding sides left a deficit over 8 cycles (at most 37).
+       K28 and K24 (``slide_drain``) show the effect on drains that reach the
+       overflow store.
    * - K36
      - A held level that later drops out of the ladder could be read stale
        (review finding C3).
@@ -352,17 +354,6 @@ reasoning or by a probe. Each line gives the reason.
        carries the error and the new level of the later event is kept, where
        the Window section gives the error to the event that creates the
        level. ``defer_errors`` and ``double_loss`` show it.
-   * - K40
-     - A side emptied during its own slide keeps 4 levels in the overflow
-       store that the model does not hold.
-     - Found by ``slide_refill`` (seed 39). The checker
-       ``ovf_deeper_than_window`` stops the run when books 8 to 13 empty a
-       side during its slide. Run past the checker, OVF_LEVEL reads 144 and
-       160 against the model's 120 and 140, and walks end with 6 and 4 levels
-       where the model has 2 and 4, while every record and CNT_SLIDE equal
-       the model. Not traced. In its drain rounds 146 of 160 deletes left a
-       visible deficit over 8 cycles (at most 121) before sliding sides
-       refilled, and 85 (at most 37) after.
    * - K41
      - A level lost after the last record of its book before a clear is
        reported on no record.

@@ -472,10 +472,10 @@ pass. A side whose slide the clear cancelled still shows its old anchor to
 the slide unit and loses the switch of that slide, so a top from before the
 clear would otherwise be checked against an anchor that no longer applies.
 
-A side that events empty while it slides keeps its anchor, because the
-engine and the side's held and deferred changes are placed against it. Its
-book is blocked at ingress, and the anchor is released once the side is free,
-has no held or deferred change, and is still empty. The first level created
+A side that events empty while it slides, or while it has held or deferred
+changes, keeps its anchor, because the engine and those changes are placed
+against it. Its book is blocked at ingress, and the anchor is released once
+the side is free, has no held or deferred change, and is still empty. The first level created
 on the side after it emptied moves the anchor to floor64(*k*) - 320, as for a
 side without an anchor, and the slide unit leaves that move out of
 CNT_SLIDE.
