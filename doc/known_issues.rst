@@ -38,8 +38,8 @@ reasoning or by a probe. Each line gives the reason.
        of their own book) and ``s_axis_tready`` was low for 1,821 cycles with
        a beat offered, where the design that held the sliding book had 12,381
        late records and 10,485 such cycles. ``slide_flow_rate`` (seed 34)
-       gives 1,435 of 4,621 slides over 24 cycles (at most 66), 6,357 late
-       records (at most 57 cycles) and 7,007 held-off cycles. In
+       gives 1,435 of 4,621 slides over 24 cycles (at most 66), 6,372 late
+       records (at most 57 cycles) and 7,015 held-off cycles. In
        ``slide_dr5`` (seed 31) every record came within 8 cycles, while its
        two 4-level spills took 46 and 44 cycles.
    * - K2
@@ -63,33 +63,41 @@ reasoning or by a probe. Each line gives the reason.
        record was delayed.
    * - K4
      - ``make synth`` of the whole block has not completed, so no timing
-       figure for the whole block exists, and the scheduler has never been
-       synthesized.
-     - A flat run needed over 10 GB. Three hierarchical runs
-       (``SYNTH_HIERARCHICAL=1``) were stopped for lack of memory while other
-       builds ran: after 2 h 12 min with 26 of 28 modules through abc, after
-       65 minutes in technology mapping, and, of the design with events
-       flowing during slides, after 14 minutes in the FSM pass. Units were
-       synthesized alone with the same configuration (``make synth TOP=...``,
-       slow corner). The full-size ladder (591,176 cells, 98,221 flops) has
-       +1,068.4 ps from flop to flop and +180.5 ps from its pass request port.
-       The deep store with two banks and registered RAM writes (119,408
-       cells, 4,152 flops, 1,056 macros) has +589.0 ps from flop to flop and
-       no flop-to-flop endpoint under 250 ps, but its find-next request takes
-       1,593 ps after the port, mostly in the subtraction of the anchor from
-       the start key, so the port figure is -114.8 ps with the unit run's
-       port delay. Egress has +479 ps, regs +181 ps and ordtab +478 ps once
-       nets driving the RAM macros were buffered, and ingress +1,686 ps from
-       flop to flop and +130 ps overall. The overflow store (339,687 cells,
-       24,486 flops) has +885.5 ps from flop to flop and +532.8 ps with the
-       scheduler's share of its op path taken as the port delay. That share
-       is untimed, and a register on the op would move the overflow result
-       from S+5 to S+6. Two runs of the scheduler alone stopped before
-       technology mapping, one killed for memory after 27 minutes and one
-       stopped at 8.1 GB. Because the macros are black boxes, nets driving
-       macro pins are not buffered by synthesis, and ``syn/report.sh`` lists
-       those paths apart from the flop-to-flop paths. ``make pnr`` does not
-       exist yet.
+       figure for the whole block exists.
+     - ``make synth`` now synthesizes each unit alone and times the joined
+       netlist, because single Yosys runs of the whole block were stopped for
+       lack of memory five times (flat over 10 GB, hierarchical runs after 14
+       minutes to 2 h 12 min). Seven units and the top's own netlist were
+       synthesized that way at full size. The scheduler's runs never ended,
+       because Yosys took the refill read register ``read_ctx_q`` for a
+       35-input state machine. It is now marked ``fsm_encoding = "none"``,
+       and a run of the scheduler as it stood before the last changes of the
+       deferred changes and anchors then passed coarse synthesis in 27
+       minutes at a peak of 7.6 GB. Its technology mapping (a 209 MB netlist
+       into abc) had run for over 45 minutes when this list was written, so
+       the joined timing has not been run. The eight refill contexts hold
+       2,461,416 of the scheduler's 2,556,661 multiplexer bits before
+       mapping, in chains that each return a whole 844-bit context, and the
+       park buffer writes its array at variable indices. Both should be
+       restructured. Units alone (``make synth TOP=...``, slow corner) give
+       the figures below. The full-size ladder (591,176 cells, 98,221 flops)
+       has +1,068.4 ps from flop to flop and +180.5 ps from its pass request
+       port. The deep store (114,596 cells, 4,152 flops, 1,056 macros) has
+       +832.3 ps from flop to flop and +276.1 ps from its ports, because
+       find-next now scans the summary for a start inside and below the
+       window at once. Egress has +479 ps, regs +181 ps and ordtab +478 ps
+       once nets driving the RAM macros were buffered, and ingress +1,686 ps
+       from flop to flop and +130 ps overall. The overflow store (339,687
+       cells, 24,486 flops) has +885.5 ps from flop to flop. Its op path
+       from the scheduler's flops was estimated at about +487 ps by a
+       synthesis of a simplified copy of the scheduler's placement and port
+       logic. The drop of an event by a wrap found in S+5 no longer selects
+       the port's owner or fields, because the wrap flag leaves the deep store
+       1,373 ps after the edge, but the flag still gates the port's request,
+       the ladder commit and the refill contexts, and those paths are
+       untimed. Because the macros are black boxes, nets driving macro pins
+       are not buffered by synthesis, and ``syn/report.sh`` lists those paths
+       apart from the flop-to-flop paths. ``make pnr`` does not exist yet.
    * - K5
      - Coverage and formal proofs are not built, and ``make mutants`` is not
        run by ``.ci/run`` because it does not pass within its time.

@@ -58,28 +58,34 @@ built, not met or weak in `doc/known_issues.rst`.
 
 ## Running
 
-The tools are Verilator 5.052, slang, Yosys with its slang front end, and gcc.
-The test command is:
+The tools are Verilator 5.052, slang, Yosys with its slang front end, gcc,
+ccache and Python 3. The test command is:
 
 ```
-make lint test elab
+make -k lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped design, `make test`
 runs every unit test and the top-level tests and ends with
 `test: N passed, N failed`, and `make elab` reads the whole design into Yosys
-and fails on any latch, combinational loop or undriven net. `.ci/run` installs
-what is missing and runs the same command.
+and fails on any latch, combinational loop or undriven net. `make mutants`
+applies each of the 30 one-line faults of `dv/mutants/table.csv` to a copy of
+the design and runs the check its row names, and it fails when a row that is
+not waived survives or ends in an error. `.ci/run` installs what is missing
+and runs the same command.
 
 ## Measured results
 
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
-compared bit for bit with the C reference model, and every record of every
-top-level test equals it. Thirteen top-level tests fail on latency, slide
-time, refill time, held-off input or the OVF_LEVEL high water, and are
-reported as known failures (`dv/tb/known_failures`, K1, K24 and K26 to K28 in
-`doc/known_issues.rst`). Their figures are marked below.
+compared bit for bit with the C reference model. Eighteen top-level tests fail
+and are reported as known failures (`dv/tb/known_failures`, listed in
+`doc/known_issues.rst`). Thirteen of them fail on latency, slide time, refill
+time, held-off input or the OVF_LEVEL high water with every record exact. Five
+come from the tests of store hazards during a slide: `clear_behind_defer` and
+`defer_errors` stop on a checker at known data faults (K31 and K32),
+`double_loss` has 79 record mismatches (K14), and `held_drop` and
+`slide_refill` fail on slide and refill time. Their figures are marked below.
 
 | Result                                                        | Target            | Measured                                  |
 |---------------------------------------------------------------|-------------------|-------------------------------------------|
@@ -98,11 +104,15 @@ reported as known failures (`dv/tb/known_failures`, K1, K24 and K26 to K28 in
 | Guard-band walk, 300,000 events                               | all records exact | all 12,952 anchor moves as the model; slides up to 59 cycles, records up to 39 cycles (`uc3_walk`, failing) |
 | New best levels of 12 books during a 120-level spill          | none lost         | none lost, all snapshots exact (`held_many`, failing on latency) |
 | Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 341 cycles (`deep_refill`, failing) |
+| Level 32 shown again after a delete or execute of a sliding side | at most 8 cycles | up to 16 cycles, 403 of 45,527 (`slide_flow_rate`, failing) |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain, with latency at most 10 cycles (`snapshot`) |
 
 Unit synthesis at the ASAP7 slow corner (`make synth TOP=...`) gives +1,068.4
-ps from flop to flop for the full-size ladder and +589.0 ps for the deep store.
-`make synth` has not completed for the whole block or for the scheduler, and
-layout, coverage and formal proofs are not built. `make mutants` runs the
-mutant table outside CI, and its last pass did not kill or waive every row
-(see `doc/known_issues.rst`, K4 and K5).
+ps from flop to flop for the full-size ladder and +832.3 ps for the deep store,
+with no flop-to-flop endpoint of either under 250 ps. `make synth` of the
+whole block synthesizes the units one at a time and times the joined netlist.
+Seven units and the top were synthesized that way, but the scheduler's
+technology mapping did not finish, so no whole-block figure exists yet.
+Layout, coverage and formal proofs are not built. `make mutants` kills or
+waives every row of the mutant table, with two rows waived as equivalent by
+argument and their proofs undecided (see `doc/known_issues.rst`, K4 and K5).
