@@ -99,24 +99,18 @@ reasoning or by a probe. Each line gives the reason.
        are not buffered by synthesis, and ``syn/report.sh`` lists those paths
        apart from the flop-to-flop paths. ``make pnr`` does not exist yet.
    * - K5
-     - Coverage and formal proofs are not built, and ``make mutants`` is not
-       run by ``.ci/run`` because it does not pass within its time.
+     - Coverage and formal proofs are not built, and the two waived mutant
+       rows are not proved equivalent.
      - The invariants of the requirements are asserted in simulation only.
-       One whole ``make mutants`` pass, run on the design before events of a
-       sliding book were let through, with two rows at a time on a loaded
-       machine, took 7,587 s against the 15-minute aim. It killed 25 of the
-       30 rows. M12 and M26 survive and carry the two waivers as equivalent
-       by argument. Their bounded miters (``make mutants-proofs``) found no
-       difference in cycles 0 to 3 (M12) and 0 to 4 (M26) and did not finish
-       the next cycle, so neither is proved. M19 survives the level pipeline
-       test and seven top-level tests and has no killing test. M11 and M28
-       end in errors, because their stalled level pipeline runs reach the
-       600 s limit per seed of ``run.sh`` before the testbench's watchdog at
-       40,000,000 ns can fire, and a wall-clock limit is not a kill. The
-       refill miter's environment (a find result 3 cycles after its request,
-       a read result 1 cycle after its grant) is assumed and not checked
-       against the scheduler or the deep store. The mutant table has not been
-       run against the design with events flowing during slides.
+       ``make mutants`` runs in ``.ci/run``. Its pass in the final
+       ``.ci/run`` killed 28 of the 30 rows in 509 s. M12 and M26 survive and
+       carry the two waivers as equivalent by argument. eqy proved M26
+       equivalent on the find-next unit before its rewrite (all 2,683
+       partitions, 33 minutes), but leaves 12 of 2,751 partitions unproved on
+       the current unit, and the M12 proof was stopped after 17 minutes while
+       still partitioning (``make mutants-proofs``). M12's argument was
+       written before the latest changes of the refill engine and has not
+       been checked against them.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
