@@ -115,19 +115,20 @@ An event is started only when the output queue can take its whole record, so
 output backpressure reaches the input as ``s_axis_tready`` low. No event is
 lost or duplicated because of backpressure.
 
-Events of a book keep starting while it slides its anchor (section 5.7). A
-book is held back while it has a record waiting for a change that its slide
-delays or for a slide that may lose a level, while its slide waits for such
-changes before it starts to move levels, while a clear has cancelled its
-slide, while a side of it that emptied during a slide waits for the slide to
-end, while a spill of its side could fill the overflow store, and while a side
-of it moves levels together with another side. Every book is held back while
-the buffers that the scheduler keeps for delayed changes and waiting records
-could be filled by the events already started. A held-back book's beats wait
-in a hold buffer of 8 beats shared by all books, and events of other books
-keep starting. Once a beat of a book waits there, every later beat of that
-book waits behind it, so the events of each book start in the order of their
-beats. The oldest held beat of a book that may start again is started ahead of
+Events of every book keep starting while a book slides its anchor, and each
+passes the order table in acceptance order. Events stopped by their own
+book's slide wait in a buffer of 32 events in the level pipeline (section
+5.7). No event starts while that buffer could be filled by the events already
+started, and ``s_axis_tready`` then falls by the rule above. A waiting event
+keeps the output queue room taken at its start, so waiting events also reduce
+the room that new starts need.
+
+A book is held back while one of its sides has fewer than 4 ladder levels, an
+unfinished refill and more levels than its ladder holds. A held-back book's
+beats wait in a hold buffer of 8 beats shared by all books, and events of
+other books keep starting. Once a beat of a book waits there, every later beat
+of that book waits behind it, so the events of each book start in the order of
+their beats. The oldest held beat of a book that may start again is started ahead of
 the input. The sequence check, stale flag, epoch and clear wait are applied to
 a held beat when it starts. A beat at the head of the input that can neither
 start nor enter the full hold buffer stops the input, and ``s_axis_tready``
@@ -370,18 +371,51 @@ their side. An event may change a key deeper than the window: it updates or
 creates that level in the overflow store. ERR_WINDOW is then never raised.
 
 Slides change no record. Where a level is held is visible only through
-OVF_LEVEL, CNT_SLIDE, ERR_OVF_FULL and latency. An event that slides an anchor
-has no latency bound. Other events, including later events of a sliding book,
-keep the bound of section 11.1 with two exceptions. A record waits for the
-next refill when the sliding side's ladder has run empty while the side still
-has levels. A record waits for the slide to end when its event changes a level
-below the ladder whose leaf word the slide moves, and so do the records of the
-events of its book started behind it.
+OVF_LEVEL, CNT_SLIDE, ERR_OVF_FULL and latency. The event that triggers a
+slide keeps the latency bound of section 11.1, and so does every event of
+another book.
 
-A clear of a book whose side is sliding cancels the rest of that slide. A side
-that empties while it slides loses its anchor like any other side. The first
-level created on it afterwards sets A = floor64(k) - 320, and CNT_SLIDE does
-not count this.
+A slide that moves no level switches the anchor at once and delays no event.
+The next event of its book is placed against *A'*. A slide moves levels in
+the cases listed in the table below, which the block decides in the cycle
+after the trigger's ladder pass.
+
+==============  ==========================================================
+Slide           Taken as moving levels when
+==============  ==========================================================
+Better          A leaf word that leaves the window holds a level, or the
+                trigger or the event of its book before it creates a
+                level in such a word, or the trigger creates a level
+                better than *A*
+Worse           The side's lower bound of its best overflow key is at or
+                below *A'* + 4,095, or the trigger creates an overflow
+                level
+==============  ==========================================================
+
+The lower bound falls with every overflow level the side gains and is
+raised again only by a clear of the book or by a refill search that returns
+the side's first overflow level. A worse slide can therefore be taken as
+moving although the side's overflow levels in the arriving range have gone
+since, and the records are then correct but late.
+
+A slide that moves levels stops its book after the order table. From the
+trigger's next cycle until the slide ends, every event of the book that
+reaches the level pipeline is stopped before it changes a level, a store or a
+counter. Clears, rejected events and events of a stale book are stopped the
+same way, and so is every later event of the book while earlier ones wait.
+The stopped events wait in a buffer of 32 events shared by all books. Each
+applies no earlier than the cycle after its book's slide ends and before any
+later event of its book. It takes the first free ladder cycle, which is one
+that no started event uses or the cycle of a started event of the same book,
+which then waits behind it. Its record therefore leaves in output cycles that
+other records leave, and its latency depends on traffic. A stopped event that
+triggers a slide that moves levels stops its book again. A slide that finds
+four slides already running waits to start, and its book is stopped in the
+same way.
+
+A side that empties loses its anchor like any other side. The first level
+created on it afterwards sets A = floor64(k) - 320, and CNT_SLIDE does not
+count this.
 
 Overflow Store
 --------------
@@ -397,9 +431,18 @@ levels are the ones lost. A level the event itself creates and loses is
 listed in the event's delta with quantity and count 0, and the event counts as
 applied. Entries are counted against the anchor as it stands before the event,
 and a modify frees its old level's entry before its new level takes one.
-CNT_SLIDE counts anchor moves, not the setting or loss of an anchor. A clear removes every overflow entry of its book. Another
-book is never changed. When slides of several books run at once near a full
-store, which book receives the last entries depends on timing, so a test that
+CNT_SLIDE counts anchor moves, not the setting or loss of an anchor. A clear
+removes every overflow entry of its book. Another book is never changed.
+
+A level lost by a slide belongs to the slide's trigger, whose record has
+already left. The book becomes stale under the trigger's epoch, and the next
+record of the book after the slide carries ERR_OVF_FULL and the stale flag and
+is dropped as an event of a stale book. A clear is the exception. Its record
+carries neither, and it forgets the error, so a clear accepted behind the
+trigger leaves the new book valid.
+
+When spills of one book and changes of other books meet on the last free
+entries, which of them finds the store full is not specified. A test that
 fills the store drives one book at a time.
 
 Stale Books
@@ -407,7 +450,9 @@ Stale Books
 
 A stale book changes nothing until a clear. Errors found in any unit apply to
 the event that raised them and to every later event of the book, in the order
-of acceptance.
+of acceptance. An event stopped by its book's slide is checked
+against the book's stale state when it applies, so an error found while it
+waited drops it.
 
 Epoch Reuse
 -----------
@@ -463,10 +508,10 @@ reads use only cycles that events, refills and slides leave free. The first
 search follows SNAP_BEGIN in the stream by at least 4 cycles.
 
 The walk issues no search or read while a slide of the walked side is pending
-or running, or while held writes of that side wait, because those move levels
-between the stores. Such a wait holds no event. A search or read that a slide,
-a held write or an anchor change meets while it is in flight is discarded, and
-the walk continues from its cursor once the side is settled again.
+or running, because the slide moves levels between the stores. Such a wait
+holds no event. A search or read that a slide or an anchor change meets while
+it is in flight is discarded, and the walk continues from its cursor once the
+side is settled again.
 
 Each level read becomes a pending walk record. It is dropped when an event
 record of the book that names the level is queued between the read and the
@@ -531,8 +576,7 @@ whose record is queued after SNAP_BEGIN ends the walk, and the next record of
 the walk is SNAP_END. A clear whose record precedes SNAP_BEGIN does not end
 it. SNAP_STATUS.BUSY is high from the start write until the cycle after
 SNAP_END is queued. A reset ends the walk and sends no SNAP_END. A walk has no
-time limit, because it waits out every slide and held write of the side it
-walks.
+time limit, because it waits out every slide of the side it walks.
 
 Errors
 ======
@@ -671,6 +715,12 @@ Walk record and event record in one       The event record is queued and the wal
 cycle                                     record waits
 Clear of the walked book                  Ends the walk if its record is queued
                                           after SNAP_BEGIN
+Slide that moves levels and later         The later events wait and apply in
+events of its book                        order after the slide (section 5.7)
+Stopped event and started event of        The started event goes first. A
+another book on one ladder cycle          stopped event takes a free cycle
+Spills and other books' changes on the    Which finds the store full is not
+last free overflow entries                specified
 ========================================  ============================================
 
 Pipeline

@@ -151,12 +151,12 @@ levels continues with an overflow search (OvfFind) after its own search key,
 which returns the next two overflow levels of the side with their quantities
 and counts. Overflow levels lie beyond every key of the window, so they follow
 the window levels of the context. The search is granted in a cycle that
-events, the move engine and held writes leave on the overflow port, and its
-result returns two cycles later. Searches of different contexts overlap, at
+events and the slide engine leave on the overflow port, and its result
+returns two cycles later. Searches of different contexts overlap, at
 most one per context. Each result is matched to the context granted two cycles
 before, and it is dropped when that context was killed or reissued in between.
-A request that has waited 4 cycles goes ahead of the move engine and held
-writes, so from then on it waits only for events and clears. The result holds
+A request that has waited 4 cycles goes ahead of the slide engine, so from
+then on it waits only for events and clears. The result holds
 every change that reached the overflow store before the grant, so the context
 drops the overflow changes it applied before the grant and ignores them until
 the result. A change that an event sends to the overflow store after the grant
@@ -180,12 +180,15 @@ its refills have settled.
 Store Locations
 ===============
 
-Each change is placed in S+3 against its side's anchor as the flops held it
-in S+2, corrected for an anchor switch or release in that cycle. A key inside
-[*A*, *A* + 4,095] belongs to the level store, a deeper key to the overflow
-store, and a better key is held. The first level of a side with no anchor
-always belongs to the level store. The level store address is the key's low
-12 bits, so it never depends on the anchor.
+Each change is placed in S+3 against its side's one anchor, taken in S+2 from
+the next state of the anchor registers, so a switch made in S+2 is already
+seen. A release in S+5 of the previous event of the side is applied in S+3.
+A key inside [*A*, *A* + 4,095] belongs to the level store and a deeper key to
+the overflow store. A better key can only be a new best level, whose slide
+always moves levels, and it is written by the slide engine once its word has
+been spilled. The first level of a side with no anchor always belongs to the
+level store. The level store address is the key's low 12 bits, so it never
+depends on the anchor.
 
 The first change of an event that belongs to the overflow store is sent there
 as an update in S+3, so its result returns in S+5 beside the slot A read. A
@@ -202,302 +205,134 @@ Cycle           Owner
 ==============  ===========================================================
 S+3 (odd)       First overflow change of the event, or the clear of a book
 S+4 (even)      Second overflow change of a modify
-Any free cycle  Slide engine, then a held write beyond the window, then a
-                refill search, then the snapshot walk
+Any free cycle  Slide engine, then a refill search, then the snapshot walk
 ==============  ===========================================================
-
-A held change is always in the ladder, so its store part is an absolute
-level. It waits in a buffer of 16 entries, one per key with the last write
-kept, and is written through slot B in an even cycle that no event uses once
-its side's anchor covers the key and no context moves the side's levels.
-Entries of other sides keep draining while a side slides, and the move
-engine keeps priority on slot B and on the overflow port. Before a context
-plans, an entry lands against the old anchor, which is safe because a live
-level that the plan would leave better than the window is the touch and
-replaces the plan first. No entry is taken in the cycle its side's anchor
-switches, because its store was chosen against the anchor before the switch. Every book is
-blocked at ingress while fewer than 6 entries would be free after this
-cycle's writes. Between that cycle and the block taking effect at most three
-started events reach S+4, each with at most two held changes, so a held write
-always finds an entry, which the held-write checker asserts
-(``held_write_never_lost``). A second slide can leave the key deeper than
-the window before the entry is written, and the entry is then inserted into
-the overflow store (OvfInsert) in a free cycle of its port. A level lost to a
-full store there is reported like a level lost by a spill. A later store write
-of the same key removes the entry. Every change of a key whose entry waits is
-found in S+3. When the ladder applied it, the entry takes its new absolute
-level, and otherwise the change is deferred behind the entry (section 6.1),
-so no change reads a level that only the entry holds. An entry whose level
-has emptied is dropped when its key lies outside the window. No entry waits
-more than 64 cycles in which its side may drain and no slide context moves
-levels once its key has a store, which the scheduler's checker asserts. From the cycle an entry is chosen for
-the overflow store until its insert has landed there, ``held_slide_ovf_pending``
-is set for its side, and a worse fast slide of that side waits for it. The
-insert also holds off a fast slide of its side for two cycles, like a drain.
 
 Each side counts its live levels from the ladder results and from the store
 results of changes below the ladder. A side's anchor is released in the S+5 of
 the event that brings the count to 0, and an event in S+3 in that cycle
 already sees the side without an anchor.
 
+Each side also keeps a lower bound of its best overflow key for the slide
+decision. The bound takes the minimum with the key of every overflow op that
+can create a level of the side, in the cycle the op is issued. A clear of the
+book sets it to none. A refill search that started below the bound reloads it
+with the first level it returns, or with none when it returns nothing, unless
+an op that can create a level of the side was issued while the search was in
+flight. A bound that is too low only makes a worse slide move levels that are
+not there.
+
 Anchor Sliding
 ==============
 
-Every committed event and append pass gives its side's new top to the slide
-unit (``sdw_sched_slide``) in S+4. In S+5 the unit compares the top *T* with
-the guard band of the side's reference anchor and forms the target
-*A'* = floor64(*T*) - 320 and the mask of leaf words that change hands. The
-reference anchor is the anchor the side will hold once every slide decided
-before this pass has been made, so each event is checked against the anchor
-left by the events before it. It is taken from the sources listed in the
-table below, the last that applies winning.
+Every committed event and append pass gives its side's new top *T* to the
+slide unit (``sdw_sched_slide``) in S+4, and the slide is decided in that
+cycle. The guard-band bounds *A* + 256 and *A* + 511 of each side are kept in
+registers beside the anchor, so the band check is two compares. A top outside
+the band gives the target *A'* = floor64(*T*) - 320 and the mask of leaf words
+that change hands, which depends only on *T*\ [11:6] and *A*\ [11:6]. A side
+with a slide pending or running is not checked, because its book is stopped
+and its top cannot change until the slide ends.
 
-=======================================  ======================================
-Condition                                Reference anchor
-=======================================  ======================================
-Default                                  Anchor register
-Slide waiting for the engine, plan live  Decided target of that slide
-Anchor switch in this cycle              Switch key
-Slide held back behind the engine        Its decided target
-Slide of the side decided in this cycle  Its target
-=======================================  ======================================
+A slide moves nothing under the rules in the table below, and any case that
+cannot be decided in the cycle counts as moving levels.
 
-In S+6 the unit takes the fast path or hands the target to the move engine
-(``sdw_sched_move``). The fast path switches the anchor at the end of S+7,
-and the event's record leaves on time. The fast path needs nothing to move.
-Its checks are listed in the table below.
+==============  ===========================================================
+Slide           Moves nothing when
+==============  ===========================================================
+Better          No leaving word has its summary bit set, no change of the
+                side in S+4 to S+6 with dcount +1 in the level store falls
+                in a leaving word, and no change of the trigger lies
+                better than *A*
+Worse           The side's best overflow key bound is above *A'* + 4,095
+                (none counts as above), and the trigger has no change
+                with dcount +1 in the overflow store
+==============  ===========================================================
 
-==================  =========================================================
-Check               Rule
-==================  =========================================================
-Better slide        Every leaving word has summary bit 0
-Worse slide         The side has no overflow level and no held write of the
-                    side is on its way to the overflow store
-Changes in flight   Event pass: every change with dcount +1 of the trigger
-                    and of the side's event in S+4 belongs to the same store
-                    under *A* and *A'*, or is held. Append pass: no event of
-                    the book is between its start and its last store
-                    write
-Held writes         No held write of the side was drained in the last two
-                    cycles
-Engine              The side has no slide waiting for the engine, in it or
-                    held back behind it, and no switch in this cycle
-==================  =========================================================
+The decision is registered at the end of S+4. A slide that moves nothing
+switches the anchor register and the guard-band bounds then, so the book's
+next event, whose S+2 is the trigger's S+4, is placed against *A'*. A slide
+that moves levels sets the side's running flag and starts an engine context
+in S+5 (``sched_move_start_valid``) with *A*, *A'* and the trigger's change
+better than *A*, if there is one, as an absolute level from the ladder
+result. When no context is free the side is marked pending with its target
+and that level, and pending sides start lowest first, ahead of a new slide,
+as contexts free up. A book is stopped while either of its sides is pending
+or running. The engine reports the end of a slide with its side and *A'*, the
+anchor register and the bounds take *A'* at the end of that cycle, and the
+running flag clears with them, so the book is ready again in the next cycle.
+CNT_SLIDE counts every decided slide once, in the cycle after its decision.
 
-A slow slide stores its target as the side's plan. A further slide of the
-same side decided before the engine has taken the plan replaces the target,
-so the engine makes both anchor moves at once. A context does not take the
-plan in a cycle in which its side is requested, because the request
-replaces the plan at the end of that cycle. A slide decided after the
-engine has taken the plan waits in the side's own held-back slot, where a
-later decision replaces it, and is handed to the engine once the engine
-lets the side go. Held-back slides of several sides are handed over one per
-cycle, lowest side first, in cycles that no new slow slide uses. A plan or
-a held-back slide becomes void when its side loses its anchor, and the
-engine then leaves the side alone.
+A refill append whose side's ladder is empty may set the top. Such an append
+is not passed in the cycle before a pass of an event of its book, because
+that event was placed in S+3 against the anchor that the append's slide
+would switch. The append is dropped from the pass and the refill contexts of
+its side are killed in the same cycle, so the side searches again. An engine
+kill in that cycle waits one cycle in a register.
 
-The move engine takes every other slide. It has four slide contexts, so up to
-four sides move levels at once, one context per side. Each cycle the lowest
-side that waits, including the side of a slow decision in that cycle, goes to
-the lowest idle context, so a slide can start in the cycle of its decision.
-Events of the book keep starting (section 6.1). A context waits until no
-change of its side placed without the side's current target is between S+3
-and S+6, and no held write of the side was drained in the last two cycles. It
-then kills the side's refill contexts and plans the move from the anchor
-register to the side's plan. The contexts use the store, find-next and the
-overflow store only in cycles that events leave. Each shared port goes to the
-lowest context that asks, and engine searches go ahead of refill searches.
-Engine reads give way to the next refill read of a side with 32 ladder levels
-or fewer.
-
-A better slide lists the leaving levels by find-next against the old anchor,
-up to four per search. The reads of a batch go out one per granted cycle, and
-each level read is inserted into the overflow store in a later cycle while
-the next reads proceed, shallowest first. The next search starts once the
-batch is inserted, and the summary bits of the leaving words are cleared after
-the last batch. While the overflow store has fewer than 32 free entries, the
-inserts go one at a time. When such an insert finds the store full, the
-shallowest level spilled by this slide is taken back out and lost and the
-insert is retried, so the deepest levels are kept. A worse slide clears the
-summary bits of the reused words first, then takes the side's overflow levels
-in (*A* + 4,095, *A'* + 4,095] with up to four takes open and writes each
-level into the level store through slot B. The anchor switches once every
-insert and take has returned and every write has left. A lost level makes the
-book stale, and the next record of the book carries ERR_OVF_FULL.
-
-CNT_SLIDE counts every decided slide once. A fast slide and an engine run
-that moves the anchor count with the switch. An engine run that finds the
-plan void or equal to the anchor counts when it lets the side go, and a slide
-replaced by a later one counts in the next cycle that no switch uses.
-
-The record of an event that starts a better slide is parked when the
-overflow occupancy plus the side's levels outside the overflow store exceeds
-192 (the store's 256 entries less a margin of 64), one cycle before the
-trigger. A spill can then fill the store, and a level it loses is reported in
-that record. The margin covers levels created by events of other books while
-the slide waits. The park buffer holds 16 records. A record of a book that
-already has one parked joins the buffer behind it, and the buffer sends its
-head once the book has no slide pending, in a cycle that no direct record
-uses. When a lost level finds no parked record, the next record of the book
-carries the error. A clear's record never carries that mark, and the clear
-drops it, because the lost level belonged to the old book.
-
-A book is also blocked while one of its sides has fewer than 4 ladder levels,
-an unfinished refill and more levels than its ladder holds. The refill fetches
-those levels from either store. The block keeps a drain through levels that a
-slide has just restored, or through overflow levels, from outrunning the
-refill.
-
-A side whose window empties while the overflow store still holds levels of
-it slides to its first overflow level in two ways. When the ladder already
-holds that level, the event that removes the last window level leaves it as
-the new top, which triggers the slide. Otherwise the refill appends it from
-the overflow store, and the top that the append pass reports triggers the
-slide through the move engine.
+Refills of a sliding side are bounded by the keys that *A* and *A'* both keep
+in the window, from the cycle the side is pending or running. A side starts
+no search in the cycle its slide ends or in the cycle after, because the
+anchor register takes the engine's switch only at the end of that cycle.
 
 Events During a Slide
 ---------------------
 
-From the cycle after a slide is handed to the move engine until its side is
-free again, the side is sliding for S+3, and its plan *P* (the target the
-engine will move to) is visible there. Each change of a sliding side is placed
-against both the anchor *A* and *P*. A change whose key belongs to the same
-store under *A* and *P* is placed as usual, because the engine moves only
-words that change hands, and the level store address never depends on the
-anchor. A change whose store differs under *A* and *P* is a moving change, and
-its store part is held or deferred as the table below shows.
+A book with a slide pending or running is stopped after the order table. In
+S+3 each event is checked against its book's pending and running flags and
+against the wait buffer's waiting flag of the book. An event of a stopped book
+does not pass: its ladder op is invalid, it sends nothing to a store or the
+overflow store, changes no counter and raises no stale request. It is pushed
+into the wait buffer (``sdw_sched_wait``) with its level event exactly as S+3
+received it. Clears, rejected events and events of a stale book wait in the
+same way, so the engine never meets a clear of its own book.
 
-=================================================  ===============================
-Moving change                                      Store part
-=================================================  ===============================
-Applied by the ladder, overflow under *P* only     Deferred (delta)
-Applied by the ladder, overflow under *A* only     Deferred (delta)
-Other changes applied by the ladder                Held write (absolute level)
-Below the ladder                                   Deferred (delta), record parked
-Any change of a key already deferred               Deferred (delta)
-=================================================  ===============================
+The wait buffer holds 32 events of all books and keeps each book's events in
+order. A book is ready once neither side is pending or running. The buffer
+offers a registered head in S+2, the oldest event of the book that the event
+in S+2 belongs to when that book is ready and waits, and otherwise the oldest
+event of a ready book. The scheduler takes the head into a replay register in
+S+2 in either of two cases, and the head passes S+3 in the next cycle like a
+started event:
 
-Here "only" means that the key lies in the window under the other anchor. A
-change whose key lies in the overflow store under one anchor and in the
-window under the other may have a copy there (the spill's copy, or the level a
-restore has not taken yet) that an absolute write would duplicate or leave
-behind, so it is deferred. A key better than the window under either anchor is
-held. Such a level cannot have existed when the slide was decided, because it
-would have been the touch, so it has no copy, and a delta applied before the
-move would find no level to change. A held write of a moving change therefore
-never has a stored copy. Held writes of
-moving changes that arrive while the context moves land once it has let the
-side go and the anchor covers the key, which re-checks them against *A'*.
+* no event is in S+2, and the head's book is selected for the ladder instead;
+* the event in S+2 is of the head's book, and it is pushed behind the head in
+  S+3.
 
-Deferred changes wait in order in a queue of 16 entries holding the side, key,
-dqty and dcount, and, for a change below the ladder, the park entry and
-change index of its record. The event's record is parked with that change
-marked unfinished, and later records of its book join the park buffer behind
-it. A book with an unfinished record is blocked at ingress until its queue
-entries are applied. A deferred change applied by the ladder blocks nothing.
+In the second case the head is not taken while a pass of its book is in S+4,
+because that pass may stop the book again. In the first case a replayed event
+that meets a new stop in S+3 is pushed back at the front of its book. A
+replayed event re-checks its book's stale flag in S+3, so it is dropped when
+its book went stale while it waited, and its record is made in the S+5 or
+S+6 that its ladder cycle owns. No other record uses that cycle.
 
-The queue applies its head whenever no context moves the levels of the
-head's side, the side's anchor is settled, and no held write of the head's
-key waits. A key in the window is read, changed and written through slot B in
-an even cycle that events and restores leave, and a deeper key is changed by
-an overflow update in a cycle that events and the engine leave on that port.
-A change issued in the last two cycles holds off a fast slide and a context
-plan of its side, like a held drain. Placement never defers a key better
-than the window, and a head whose key is better than the window when it is
-applied is dropped. The checker ``dropped_head_leaves_no_level`` asserts that
-such a drop leaves no level behind. The level store and the overflow
-update ignore a change of an absent level that does not create it (the level
-a full store took back from a spill). The level after the change is written
-into the parked record, and a wrap or a full overflow store marks that record
-and makes the book stale. A deferred change with no record that loses its
-level is reported like a level lost by a spill.
+Every book is blocked at ingress while the wait buffer has 4 or fewer free
+entries. Between the cycle the count is read and the block taking effect at
+most three events reach S+3, so the buffer never overflows, which its
+checker asserts. A waiting event keeps the egress credit taken at its start.
 
-The stores lag the ladder while a side has held or deferred changes, so a
-refill must not read them then. A held or deferred change kills the refills
-of its side in flight, and no refill of a side starts while it has a deferred
-change or a held write with a store location. Snapshot steps wait while the
-side has deferred changes.
+A level lost by a spill makes its book stale. The engine reports the book,
+the scheduler sets the book's stale flag and its lost mark, and the stale
+request to ingress carries the book's epoch in the scheduler, which is the
+trigger's, because a later clear of the book is still waiting. Ingress
+ignores the request when the clear has moved the epoch on. The book's next
+event in S+3 that is not a clear carries ERR_OVF_FULL and the stale flag and
+is dropped. A clear clears the mark and the stale flag.
 
-A sliding side refills only from the keys that both its anchor *A* and its
-plan *P* keep in the window, [max(*A*, *P*), min(*A*, *P*) + 4,095]. The
-limit is taken one cycle after the hand-over to the engine, and no search of
-the side starts in a cycle that kills its refills. A search bounded this way
-stops at the limit without the exhausted flag and never continues into the
-overflow store, and once such a search comes back empty the side searches
-again only after an event creates a level past that point. Levels in the
-restore or spill range and in the overflow store wait for the slide to end.
-
-A context plans only once no change of its side placed without knowing the
-side's current target is between S+3 and S+6, and no deferred change of its
-side waits. An event in S+3 to S+6 of the side, or a clear of its book, in the
-cycle the engine is given a target or a replacement target counts as such, and
-so does an event placed while the side was not sliding. While a context waits
-for deferred changes of its side, the book is blocked at ingress, so the
-queue drains. The engine therefore moves levels with every earlier change
-applied, and later changes keep out of the words it moves.
-
-Records wait only in the park buffer, which has 16 entries. A book with a
-parked record is blocked at ingress, so only its events already started can
-follow that record. Every book is blocked while the park buffer or the
-deferred queue would have fewer than 6 free entries after this cycle, for the
-same reason as the held-write buffer.
-
-A book is also blocked while a better slide of one of its sides is with the
-engine and the overflow occupancy plus the side's levels outside the overflow
-store plus 6 exceeds 256. The spill could then fill the store, and the book's
-own creations must not take entries ahead of it.
-
-The slide unit keeps one held-back slide for all sides, and only a side whose
-context moves can need it. A pass of a moving side whose top leaves the guard
-band of the plan is taken to need it until that context ends. Meanwhile, and
-while two or more sides move, the books of the other moving sides are blocked
-and no other context plans, so that a second side does not decide a further
-slide. Events already started can still do so.
-
-A clear of a book with a sliding side cancels the rest of that slide. From
-S+4 of the clear until the side is free, the engine's level store writes and
-summary clears for the side are dropped, its overflow operations are turned
-into takes of an empty range, and its switch and lost levels are ignored, so
-the engine leaves the cleared book alone. The side loses its anchor with the
-clear as usual, while the slide unit still sees the old anchor and gets no
-passes of the side, so its plan stays the target the engine runs to and no
-event placed after the clear starts a slide against it. The book is blocked
-at ingress from the clear's S+3 until the side is free. Deferred changes of
-the book are dropped at the clear and their parked records are released as
-they stand.
-
-The slide checker (``slide_never_lost``) forgets the last top of both sides
-of a book at the end of its clear's S+4 and holds none until the side's next
-pass. A side whose slide the clear cancelled still shows its old anchor to
-the slide unit and loses the switch of that slide, so a top from before the
-clear would otherwise be checked against an anchor that no longer applies.
-
-A side that events empty while it slides, or while it has held or deferred
-changes, keeps its anchor, because the engine and those changes are placed
-against it. Its book is blocked at ingress, and the anchor is released once
-the side is free, has no held or deferred change, and is still empty. The first level created
-on the side after it emptied moves the anchor to floor64(*k*) - 320, as for a
-side without an anchor, and the slide unit leaves that move out of
-CNT_SLIDE.
-
-Nothing is lost. Every store part goes to exactly one of the store under *A*,
-the held-write buffer or the deferred queue. A store part placed under *A* is
-in a word that no engine of its side moves, or was placed before the engine
-planned, and the context waits for it. Held parts land only after the engine
-has let the side go, deferred parts before the side's next engine run and in
-the order of their events, and the three buffers never overflow because of
-their ingress credits.
+The scheduler checker asserts that no event of a stopped book passes S+3,
+and so changes no ladder, store or counter while its book's slide runs, and
+that every engine context ends within its cycle bound.
 
 Scheduler Hierarchy
 ===================
 
 ``sdw_sched`` keeps the event path from S+3 to S+6: the ladder select and
-pass, the overflow changes of the event, the event record stages and the
-choice between level store, held write and deferred change in S+4. The rest
-of the scheduler is placed in the units listed in the table below, each
-instantiated directly in ``sdw_sched``. The refill engine contains its eight
-refill contexts (``sdw_sched_refill_ctx``), and the move engine its four slide
-contexts (``sdw_sched_move_ctx``).
+pass, the stop and replay around the wait buffer, the overflow changes of the
+event and the event record stages. The rest of the scheduler is placed in the
+units listed in the table below, each instantiated directly in
+``sdw_sched``. The refill engine contains its eight refill contexts
+(``sdw_sched_refill_ctx``), and the slide engine its four slide contexts
+(``sdw_sched_move_ctx``).
 
 ==============  ======================  =========================================
 Instance        Module                  Content
@@ -505,19 +340,14 @@ Instance        Module                  Content
 u_refill        sdw_sched_refill        Refill engine
 u_locate        sdw_sched_locate        Store location of the changes in S+3
 u_slots         sdw_sched_slots         Level store slots A and B in S+4
-u_held          sdw_sched_held          Held-write buffer
-u_overflow      sdw_sched_overflow      Overflow port owners, levels per side
+u_overflow      sdw_sched_overflow      Overflow port owners, levels and best
+                                        key bound per side
 u_result        sdw_sched_result        Store results in the record, S+5, S+6
-u_park          sdw_sched_park          Park buffer of records
 u_total         sdw_sched_total         Live levels per side, release when empty
 u_stale         sdw_sched_stale         Stale flags and requests to ingress
-u_slide         sdw_sched_slide         Slide trigger and fast path
-u_move          sdw_sched_move          Move engine
-u_block         sdw_sched_block         Ingress blocks and credits
-u_placed        sdw_sched_placed        Changes placed without the target, slides
-                                        cancelled by a clear
-u_defer         sdw_sched_defer         Deferred-change queue
+u_slide         sdw_sched_slide         Slide decision, stop and engine starts
+u_wait          sdw_sched_wait          Wait buffer of stopped events
+u_move          sdw_sched_move          Slide engine
 u_search        sdw_sched_search        Find-next and level read port sharing
-u_anchor        sdw_sched_anchor        Anchor registers, anchor in S+3, late
-                                        release
+u_anchor        sdw_sched_anchor        Anchor registers and guard-band bounds
 ==============  ======================  =========================================
