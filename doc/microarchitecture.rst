@@ -488,6 +488,115 @@ has let the side go, deferred parts before the side's next engine run and in
 the order of their events, and the three buffers never overflow because of
 their ingress credits.
 
+Slide Engine
+------------
+
+The slide engine (``sdw_sched_move``) has four contexts
+(``sdw_sched_move_ctx``), each holding one sliding book side from its start
+to its anchor switch. A slide that moves levels is handed over in S+5 of its
+trigger, from the decision registered at the end of S+4, together with the
+old anchor *A*, the target *A'* and, for a better slide, the trigger's own
+level when it lies better than the old window. It goes to the lowest idle
+context, and the side's refill contexts are killed in the same cycle. The
+trigger's own store writes update the level store and the summary bitmap in
+S+5 (slot A) and S+6 (slot B), so the first leaf read and the summary clear
+of a context are placed in S+7, and nothing else of the book can write the
+side meanwhile because its later events are stopped.
+
+A better slide spills the leaving words, which hold the keys
+[*A'* + 4,096, *A* + 4,096). In S+5 the context takes the side's summary
+bits of those words, rotated so that bit *p* is the word *p* words past the
+old anchor's word. In every odd cycle the context with the next turn reads
+the two deepest of its remaining words, one from each leaf replica, and
+find-next is held off in the even cycle before (``move_sched_find_hold``) so
+that the engine never waits for a leaf read. The words enter a four-word
+queue of the context. Each cycle the context reads one level from the level
+store, taking the highest bit of its oldest word, so levels leave deepest
+first. The level read returns in the next cycle into the context's level
+buffer of four entries, and an overflow op register in front of the store
+inserts one level per cycle while later reads go on. The summary bits of
+every leaving word are cleared in S+7. The trigger's own level is written
+through slot B once the last level read of the spill has been issued,
+because its slot is one that the spill reads.
+
+An insert that finds the overflow store full loses its level, and the
+engine reports it on ``move_sched_lost_valid`` in the cycle after the
+result, which is never later than the slide's done. Later inserts of the
+slide keep going, so the deepest levels are the ones kept while the store
+has room.
+
+A worse slide clears the summary bits of the reused words, which will hold
+the keys [*A* + 4,096, *A'* + 4,096), in S+7. It then takes the side's
+overflow levels above *A* + 4,095 and below *A'* + 4,096 in key order, one
+take per granted cycle with up to four takes and buffered levels per
+context, and writes each level through slot B in an even cycle. Takes stop
+at the first result that is empty or marked exhausted.
+
+A context is done once every op it issued has returned, its buffers are
+empty, its summary clear has been made and its last store write has reached
+the store and the summary bitmap, which is 2 cycles after slot B takes the
+write. The engine then signals ``move_sched_done_valid`` with the side and
+*A'* for one cycle *D*, one context per cycle. The book's next event may
+pass the ladder from *D* + 1 on.
+
+The engine's shared ports and the grant that the engine expects on each are
+listed in the table below. Contexts share each port round robin.
+
+==================  ==========================  ==================================
+Port                Shared with                 Grant
+==================  ==========================  ==================================
+Leaf words          Find-next (odd cycles) and  Odd cycles only, always granted
+                    slot reads (even cycles)    because find-next is held off
+Level read          Event reads, refill reads,  Waits while an event reads the
+                    snapshot reads              bank or a refill read is urgent
+Overflow op         Event changes in S+3 and    Every cycle that no event change
+                    S+4, refills, snapshots     or clear uses
+Slot B write        Event second changes        Even cycles, ahead of event
+                                                second changes
+Summary clear       None                        Every cycle
+==================  ==========================  ==================================
+
+The requirements' 24 cycles count from the cycle *a* in which the trigger's
+beat is accepted to *D*, the cycle after which the book's next event may
+apply. The trigger starts in *S* = *a* + 1 or *a* + 2, so the budget ends at
+*S* + 22 in the worse case. The table below gives the plan for 4 levels with
+every port granted at once, for a spill with its levels in one leaf word or
+in four, and for a restore.
+
+======  ===============================  ===============================  ===============================
+Cycle   Spill, one word                  Spill, four words                Restore
+======  ===============================  ===============================  ===============================
+S+4     Decision registered              Decision registered              Decision registered
+S+5     Start, summary bits taken        Start, summary bits taken        Start, take bounds formed
+S+6     Leaf read chosen, find-next      Leaf read chosen, find-next      Take 1 chosen
+        held off                         held off
+S+7     Leaf read of word 1, summary     Leaf read of words 1 and 2,      Take 1 issued, summary clear
+        clear                            summary clear
+S+8     Word 1 queued                    Words 1 and 2 queued, next leaf  Take 2 issued
+                                         read chosen
+S+9     Level read 1                     Level read 1, leaf read of       Take 3 issued, level 1 buffered
+                                         words 3 and 4
+S+10    Level read 2, level 1 buffered   Level read 2, level 1 buffered   Take 4 issued, level 2
+                                                                          buffered, write 1
+S+11    Level read 3, insert 1 chosen    Level read 3, insert 1 chosen    Level 3 buffered
+S+12    Level read 4, insert 1 issued    Level read 4, insert 1 issued    Write 2, level 4 buffered,
+                                                                          takes end (exhausted)
+S+13    Insert 2 issued                  Insert 2 issued
+S+14    Insert 3 issued, result 1        Insert 3 issued, result 1        Write 3
+S+15    Insert 4 issued, result 2        Insert 4 issued, result 2
+S+16    Result 3                         Result 3                         Write 4
+S+17    Result 4                         Result 4
+S+18    Done                             Done                             Write 4 in the store, done
+======  ===============================  ===============================  ===============================
+
+Both plans end at *S* + 18, which is 20 cycles after *a* when the trigger
+waited one cycle to start and 4 cycles inside the budget. The margin is
+what is left for the bounded waits on the level read and overflow ports. A
+spill of *n* levels ends at *S* + 14 + *n* and a restore at
+*S* + 10 + 2 *n*, because slot B takes a write only in even cycles. A
+trigger level written by a spill goes through slot B in the first even
+cycle after the last level read and lands by the spill's last result.
+
 Scheduler Hierarchy
 ===================
 
