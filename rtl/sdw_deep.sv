@@ -52,6 +52,12 @@ module sdw_deep
     output logic                  deep_sched_find_exhausted_f3,
     output key_t       [     3:0] deep_sched_find_keys_f3,
 
+    // Leaf words of the slide engine, two in an odd cycle
+    input  logic             sched_deep_leaf_valid,
+    input  book_side_t       sched_deep_leaf_side,
+    input  leaf_word_t [1:0] sched_deep_leaf_word,
+    output leaf_bits_t [1:0] deep_sched_leaf_bits_r1,
+
     // Refill level read
     input  logic       sched_deep_read_valid,
     input  book_side_t sched_deep_read_side,
@@ -372,8 +378,9 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   // Read ports
   // ---------------------------------------------------------------------------
-  // Slot reads come in even cycles and find-next reads in odd cycles, so the
-  // two never meet on a leaf replica.
+  // Slot reads come in even cycles and find-next and engine leaf reads in odd
+  // cycles, so slot reads never meet the others on a leaf replica. The engine
+  // holds find-next off in the cycle before its read, and it wins the mux.
   logic                        a_level_read_s4;
   logic                        b_level_read_s5;
   logic                        event_read;
@@ -406,13 +413,56 @@ module sdw_deep
                                             {sched_deep_read_side, sched_deep_read_key[SlotW-1:1]};
     end
 
-    leaf0_re = find_leaf_read_f1 || (sched_deep_a_valid_s4 && !sched_deep_a_clear_s4);
-    leaf0_raddr = find_leaf_read_f1 ? find_leaf_addr0_f1 :
-                  {sched_deep_a_side_s4, sched_deep_a_change_s4.key[SlotW-1:LeafBitW]};
-    leaf1_re = find_leaf_read_f1 || sched_deep_b_valid_s4;
-    leaf1_raddr = find_leaf_read_f1 ? find_leaf_addr1_f1 :
-                  {sched_deep_b_side_s4, sched_deep_b_change_s4.key[SlotW-1:LeafBitW]};
+    leaf0_re = sched_deep_leaf_valid || find_leaf_read_f1 ||
+               (sched_deep_a_valid_s4 && !sched_deep_a_clear_s4);
+    leaf0_raddr = {sched_deep_a_side_s4, sched_deep_a_change_s4.key[SlotW-1:LeafBitW]};
+    if (sched_deep_leaf_valid) begin
+      leaf0_raddr = {sched_deep_leaf_side, sched_deep_leaf_word[0]};
+    end else if (find_leaf_read_f1) begin
+      leaf0_raddr = find_leaf_addr0_f1;
+    end
+    leaf1_re = sched_deep_leaf_valid || find_leaf_read_f1 || sched_deep_b_valid_s4;
+    leaf1_raddr = {sched_deep_b_side_s4, sched_deep_b_change_s4.key[SlotW-1:LeafBitW]};
+    if (sched_deep_leaf_valid) begin
+      leaf1_raddr = {sched_deep_leaf_side, sched_deep_leaf_word[1]};
+    end else if (find_leaf_read_f1) begin
+      leaf1_raddr = find_leaf_addr1_f1;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Engine leaf read return
+  // ---------------------------------------------------------------------------
+  // Both writes that the read missed are forwarded, so the words hold every
+  // write up to the read cycle. The summary bit does not gate them, because
+  // the engine clears it in the read cycle.
+  leaf_addr_t [1:0] leaf_addr_r1;
+
+  always_ff @(posedge clk) begin
+    if (sched_deep_leaf_valid) begin
+      leaf_addr_r1[0] <= {sched_deep_leaf_side, sched_deep_leaf_word[0]};
+      leaf_addr_r1[1] <= {sched_deep_leaf_side, sched_deep_leaf_word[1]};
+    end
+  end
+
+  assign deep_sched_leaf_bits_r1[0] = forward_leaf(
+      leaf_addr_r1[0],
+      forward_leaf(
+          leaf_addr_r1[0], leaf0_rdata, prior_valid_q, prior_leaf_addr_q, prior_leaf_data_q
+      ),
+      last_valid_q,
+      last_leaf_addr_q,
+      last_leaf_data_q
+  );
+  assign deep_sched_leaf_bits_r1[1] = forward_leaf(
+      leaf_addr_r1[1],
+      forward_leaf(
+          leaf_addr_r1[1], leaf1_rdata, prior_valid_q, prior_leaf_addr_q, prior_leaf_data_q
+      ),
+      last_valid_q,
+      last_leaf_addr_q,
+      last_leaf_data_q
+  );
 
   // ---------------------------------------------------------------------------
   // Refill read return

@@ -1,10 +1,9 @@
 // =============================================================================
-// sdw_sched_move.sv : move engine for slides that move levels
+// sdw_sched_move.sv : slide engine for slides that move levels
 // =============================================================================
 
 module sdw_sched_move
   import sdw_pkg::*;
-  import sdw_sched_pkg::*;
 #(
     parameter int unsigned NumMovers = 4,
     parameter int unsigned MoverW    = 2
@@ -13,47 +12,38 @@ module sdw_sched_move
     input logic rst_n,
     input logic sched_move_phase_odd,
 
-    // Slow decision and fast switch of the trigger, S+6, and decided targets
-    input logic                          slide_move_slow_s6,
-    input book_side_t                    slide_move_side_s6,
-    input logic                          slide_move_fast_s6,
-    input key_t       [NumBookSides-1:0] slide_move_plan_key,
-    input logic       [NumBookSides-1:0] slide_move_plan_void,
+    // Start, S+5 of the trigger
+    input  logic       sched_move_start_valid,
+    input  book_side_t sched_move_start_side,
+    input  key_t       sched_move_start_anchor,
+    input  key_t       sched_move_start_target,
+    input  logic       sched_move_start_write_valid,
+    input  key_t       sched_move_start_write_key,
+    input  qty_t       sched_move_start_write_qty,
+    input  count_t     sched_move_start_write_count,
+    output logic       move_sched_start_ready,
 
-    // Side and book state
-    input logic [NumBookSides-1:0] sched_move_anchor_valid,
-    input key_t [NumBookSides-1:0] sched_move_anchor_key,
-    input logic [NumBookSides-1:0] sched_move_side_unplaced,
-    input logic [NumBookSides-1:0] sched_move_drain_recent,
-    input logic [       OvfIdxW:0] sched_move_ovf_occupancy,
+    // Anchor switch and lost levels
+    output logic       move_sched_done_valid,
+    output book_side_t move_sched_done_side,
+    output key_t       move_sched_done_key,
+    output logic       move_sched_lost_valid,
+    output book_t      move_sched_lost_book,
 
-    // Sides pending or moving, and the engine switch
-    output logic       [NumBookSides-1:0] move_slide_pending,
-    output logic       [NumBookSides-1:0] move_slide_busy,
-    output logic                          move_slide_switch_valid,
-    output book_side_t                    move_slide_switch_side,
-    output key_t                          move_slide_switch_key,
-
-    // Flow
-    output logic                          move_sched_refill_pause,
-    output logic       [NumBookSides-1:0] move_sched_side_moving,
+    // Sides owned, refill kill and find-next hold
+    output logic       [NumBookSides-1:0] move_sched_side_busy,
     output logic                          move_sched_kill_valid,
     output book_side_t                    move_sched_kill_side,
+    output logic                          move_sched_find_hold,
 
-    // Find-next, tagged with the context
-    output logic                    move_sched_find_valid,
-    output logic       [MoverW-1:0] move_sched_find_mover,
-    output book_side_t              move_sched_find_side,
-    output key_t                    move_sched_find_key,
-    output key_t                    move_sched_find_anchor,
-    output logic                    move_sched_find_first,
-    input  logic                    sched_move_find_valid,
-    input  logic       [MoverW-1:0] sched_move_find_mover,
-    input  logic       [       2:0] sched_move_find_num,
-    input  logic                    sched_move_find_exhausted,
-    input  key_t       [       3:0] sched_move_find_keys,
+    // Summary bitmap and leaf words
+    input  leaf_bits_t [NumBookSides-1:0] deep_move_summary,
+    output logic                          move_deep_leaf_valid,
+    output book_side_t                    move_deep_leaf_side,
+    output leaf_word_t [             1:0] move_deep_leaf_word,
+    input  leaf_bits_t [             1:0] deep_move_leaf_bits_r1,
 
-    // Level read, which gives way to the next refill read of a short side
+    // Level read
     output logic       move_sched_read_valid,
     output book_side_t move_sched_read_side,
     output key_t       move_sched_read_key,
@@ -70,7 +60,7 @@ module sdw_sched_move
     input  logic        sched_move_ovf_result_valid,
     input  ovf_result_t sched_move_ovf_result,
 
-    // Restore write through store slot B
+    // Level store write through slot B
     output logic       move_sched_write_valid,
     output book_side_t move_sched_write_side,
     output key_t       move_sched_write_key,
@@ -78,366 +68,306 @@ module sdw_sched_move
     output count_t     move_sched_write_count,
     input  logic       sched_move_write_ready,
 
-    // Summary bits of reassigned words
+    // Summary clear
     output logic       move_deep_clear_valid,
     output book_side_t move_deep_clear_side,
-    output leaf_bits_t move_deep_clear_mask,
-
-    // Lost levels
-    output logic  move_sched_lost_valid,
-    output book_t move_sched_lost_book
+    output leaf_bits_t move_deep_clear_mask
 );
 
-  // Overlapped spill inserts of every context run only while the store keeps
-  // this many entries free, which covers the inserts in flight, the occupancy
-  // lag and the events of other books. Below that each context inserts one
-  // level at a time and evicts when the store is full.
-  localparam int unsigned SpillMargin = 8 * NumMovers;
+  typedef logic [NumMovers-1:0] mover_mask_t;
+  typedef logic [MoverW-1:0] mover_t;
+
+  // Next requester after the last grant, one-hot
+  function automatic mover_mask_t round_robin(input mover_mask_t request, input mover_t last);
+    mover_mask_t grant;
+    mover_t      index;
+    grant = '0;
+    for (int i = NumMovers; i >= 1; i--) begin
+      index = last + mover_t'(i);
+      if (request[index]) grant = mover_mask_t'(1) << index;
+    end
+    return grant;
+  endfunction
+
+  function automatic mover_mask_t lowest(input mover_mask_t request);
+    return request & ~(request - mover_mask_t'(1));
+  endfunction
+
+  function automatic mover_t encode(input mover_mask_t grant);
+    encode = '0;
+    for (int c = 0; c < NumMovers; c++) begin
+      if (grant[c]) encode = mover_t'(c);
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Contexts
   // ---------------------------------------------------------------------------
-  logic       [NumMovers-1:0] ctx_start;
-  logic       [NumMovers-1:0] ctx_busy;
-  logic       [NumMovers-1:0] ctx_moving;
-  book_side_t [NumMovers-1:0] ctx_side;
-  logic       [NumMovers-1:0] ctx_kill_valid;
-  logic       [NumMovers-1:0] ctx_kill_ready;
-  logic       [NumMovers-1:0] ctx_find_valid;
-  key_t       [NumMovers-1:0] ctx_find_key;
-  key_t       [NumMovers-1:0] ctx_find_anchor;
-  logic       [NumMovers-1:0] ctx_find_first;
-  logic       [NumMovers-1:0] ctx_find_ready;
-  logic       [NumMovers-1:0] ctx_found_valid;
-  logic       [NumMovers-1:0] ctx_read_valid;
-  key_t       [NumMovers-1:0] ctx_read_key;
-  logic       [NumMovers-1:0] ctx_read_ready;
-  logic       [NumMovers-1:0] ctx_read_valid_r1;
-  logic       [NumMovers-1:0] ctx_ovf_valid;
-  ovf_op_t    [NumMovers-1:0] ctx_ovf_op;
-  logic       [NumMovers-1:0] ctx_ovf_ready;
-  logic       [NumMovers-1:0] ctx_ovf_result_valid;
-  logic       [NumMovers-1:0] ctx_write_valid;
-  level_t     [NumMovers-1:0] ctx_write_level;
-  logic       [NumMovers-1:0] ctx_write_ready;
-  logic       [NumMovers-1:0] ctx_clear_valid;
-  leaf_bits_t [NumMovers-1:0] ctx_clear_mask;
-  logic       [NumMovers-1:0] ctx_clear_ready;
-  logic       [NumMovers-1:0] ctx_switch_valid;
-  key_t       [NumMovers-1:0] ctx_switch_key;
-  logic       [NumMovers-1:0] ctx_switch_lost;
-  logic       [NumMovers-1:0] ctx_switch_ready;
-  logic       [NumMovers-1:0] ctx_done;
-  logic                       ovf_room_q;
+  mover_mask_t                      ctx_start;
+  mover_mask_t                      ctx_busy;
+  book_side_t  [NumMovers-1:0]      ctx_side;
+  key_t        [NumMovers-1:0]      ctx_target;
+  mover_mask_t                      ctx_leaf_valid;
+  leaf_word_t  [NumMovers-1:0][1:0] ctx_leaf_word;
+  mover_mask_t                      ctx_leaf_grant;
+  mover_mask_t                      ctx_leaf_return;
+  mover_mask_t                      ctx_read_valid;
+  key_t        [NumMovers-1:0]      ctx_read_key;
+  mover_mask_t                      ctx_read_grant;
+  mover_mask_t                      ctx_read_return;
+  mover_mask_t                      ctx_ovf_valid;
+  ovf_op_t     [NumMovers-1:0]      ctx_ovf_op;
+  mover_mask_t                      ctx_ovf_grant;
+  mover_mask_t                      ctx_ovf_return;
+  mover_mask_t                      ctx_write_valid;
+  level_t      [NumMovers-1:0]      ctx_write_level;
+  mover_mask_t                      ctx_write_grant;
+  mover_mask_t                      ctx_clear_valid;
+  leaf_bits_t  [NumMovers-1:0]      ctx_clear_mask;
+  mover_mask_t                      ctx_clear_grant;
+  mover_mask_t                      ctx_done_valid;
+  mover_mask_t                      ctx_done_grant;
 
-  // Side handed to an idle context, chosen below
-  book_side_t                 start_side;
+  level_t                           start_write_level;
+
+  assign start_write_level = '{
+          key: sched_move_start_write_key,
+          qty: sched_move_start_write_qty,
+          count: sched_move_start_write_count
+      };
 
   for (genvar c = 0; c < NumMovers; c++) begin : g_ctx
     sdw_sched_move_ctx u_ctx (
-        .clk                      (clk),
-        .rst_n                    (rst_n),
-        .move_ctx_phase_odd       (sched_move_phase_odd),
-        .move_ctx_start           (ctx_start[c]),
-        .move_ctx_start_side      (start_side),
-        .ctx_move_busy            (ctx_busy[c]),
-        .ctx_move_moving          (ctx_moving[c]),
-        .ctx_move_side            (ctx_side[c]),
-        .move_ctx_plan_key        (slide_move_plan_key[ctx_side[c]]),
-        .move_ctx_plan_void       (slide_move_plan_void[ctx_side[c]]),
-        .move_ctx_anchor_valid    (sched_move_anchor_valid[ctx_side[c]]),
-        .move_ctx_anchor_key      (sched_move_anchor_key[ctx_side[c]]),
-        .move_ctx_book_storing    (sched_move_side_unplaced[ctx_side[c]]),
-        .move_ctx_drain_recent    (sched_move_drain_recent[ctx_side[c]]),
-        .move_ctx_ovf_room        (ovf_room_q),
-        .ctx_move_kill_valid      (ctx_kill_valid[c]),
-        .move_ctx_kill_ready      (ctx_kill_ready[c]),
-        .ctx_move_find_valid      (ctx_find_valid[c]),
-        .ctx_move_find_key        (ctx_find_key[c]),
-        .ctx_move_find_anchor     (ctx_find_anchor[c]),
-        .ctx_move_find_first      (ctx_find_first[c]),
-        .move_ctx_find_ready      (ctx_find_ready[c]),
-        .move_ctx_found_valid     (ctx_found_valid[c]),
-        .move_ctx_found_num       (sched_move_find_num),
-        .move_ctx_found_exhausted (sched_move_find_exhausted),
-        .move_ctx_found_keys      (sched_move_find_keys),
-        .ctx_move_read_valid      (ctx_read_valid[c]),
-        .ctx_move_read_key        (ctx_read_key[c]),
-        .move_ctx_read_ready      (ctx_read_ready[c]),
-        .move_ctx_read_valid_r1   (ctx_read_valid_r1[c]),
-        .move_ctx_read_qty_r1     (sched_move_read_qty_r1),
-        .move_ctx_read_count_r1   (sched_move_read_count_r1),
-        .ctx_move_ovf_valid       (ctx_ovf_valid[c]),
-        .ctx_move_ovf_op          (ctx_ovf_op[c]),
-        .move_ctx_ovf_ready       (ctx_ovf_ready[c]),
-        .move_ctx_ovf_result_valid(ctx_ovf_result_valid[c]),
-        .move_ctx_ovf_result      (sched_move_ovf_result),
-        .ctx_move_write_valid     (ctx_write_valid[c]),
-        .ctx_move_write_level     (ctx_write_level[c]),
-        .move_ctx_write_ready     (ctx_write_ready[c]),
-        .ctx_move_clear_valid     (ctx_clear_valid[c]),
-        .ctx_move_clear_mask      (ctx_clear_mask[c]),
-        .move_ctx_clear_ready     (ctx_clear_ready[c]),
-        .ctx_move_switch_valid    (ctx_switch_valid[c]),
-        .ctx_move_switch_key      (ctx_switch_key[c]),
-        .ctx_move_switch_lost     (ctx_switch_lost[c]),
-        .move_ctx_switch_ready    (ctx_switch_ready[c]),
-        .ctx_move_done            (ctx_done[c])
+        .clk                       (clk),
+        .rst_n                     (rst_n),
+        .move_ctx_start            (ctx_start[c]),
+        .move_ctx_start_side       (sched_move_start_side),
+        .move_ctx_start_anchor     (sched_move_start_anchor),
+        .move_ctx_start_target     (sched_move_start_target),
+        .move_ctx_start_write_valid(sched_move_start_write_valid),
+        .move_ctx_start_write_level(start_write_level),
+        .move_ctx_start_summary    (deep_move_summary[sched_move_start_side]),
+        .ctx_move_busy             (ctx_busy[c]),
+        .ctx_move_side             (ctx_side[c]),
+        .ctx_move_target           (ctx_target[c]),
+        .ctx_move_leaf_valid       (ctx_leaf_valid[c]),
+        .ctx_move_leaf_word        (ctx_leaf_word[c]),
+        .move_ctx_leaf_grant       (ctx_leaf_grant[c]),
+        .move_ctx_leaf_return      (ctx_leaf_return[c]),
+        .move_ctx_leaf_bits        (deep_move_leaf_bits_r1),
+        .ctx_move_read_valid       (ctx_read_valid[c]),
+        .ctx_move_read_key         (ctx_read_key[c]),
+        .move_ctx_read_grant       (ctx_read_grant[c]),
+        .move_ctx_read_return      (ctx_read_return[c]),
+        .move_ctx_read_qty         (sched_move_read_qty_r1),
+        .move_ctx_read_count       (sched_move_read_count_r1),
+        .ctx_move_ovf_valid        (ctx_ovf_valid[c]),
+        .ctx_move_ovf_op           (ctx_ovf_op[c]),
+        .move_ctx_ovf_grant        (ctx_ovf_grant[c]),
+        .move_ctx_ovf_return       (ctx_ovf_return[c]),
+        .move_ctx_ovf_result       (sched_move_ovf_result),
+        .ctx_move_write_valid      (ctx_write_valid[c]),
+        .ctx_move_write_level      (ctx_write_level[c]),
+        .move_ctx_write_grant      (ctx_write_grant[c]),
+        .ctx_move_clear_valid      (ctx_clear_valid[c]),
+        .ctx_move_clear_mask       (ctx_clear_mask[c]),
+        .move_ctx_clear_grant      (ctx_clear_grant[c]),
+        .ctx_move_done_valid       (ctx_done_valid[c]),
+        .move_ctx_done_grant       (ctx_done_grant[c])
     );
   end
 
+  // ---------------------------------------------------------------------------
+  // Start and sides owned
+  // ---------------------------------------------------------------------------
+  assign move_sched_start_ready = ctx_busy != '1;
+  assign ctx_start = sched_move_start_valid ? lowest(~ctx_busy) : '0;
+  assign move_sched_kill_valid = sched_move_start_valid;
+  assign move_sched_kill_side = sched_move_start_side;
+
+  always_comb begin
+    move_sched_side_busy = '0;
+    for (int c = 0; c < NumMovers; c++) begin
+      if (ctx_busy[c]) move_sched_side_busy[ctx_side[c]] = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Leaf words
+  // ---------------------------------------------------------------------------
+  // A leaf read is chosen in an even cycle and made in the odd cycle after,
+  // when find-next has no read because it was held off in the even cycle.
+  mover_t           leaf_last_q;
+  logic             leaf_read_q;
+  mover_t           leaf_mover_q;
+  book_side_t       leaf_side_q;
+  leaf_word_t [1:0] leaf_word_q;
+  logic             leaf_return_q;
+  mover_t           leaf_mover_r1;
+  mover_t           leaf_mover;
+
+  assign ctx_leaf_grant = sched_move_phase_odd ? '0 : round_robin(ctx_leaf_valid, leaf_last_q);
+  assign leaf_mover = encode(ctx_leaf_grant);
+  assign move_sched_find_hold = ctx_leaf_grant != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ovf_room_q <= 1'b0;
+      leaf_last_q   <= '0;
+      leaf_read_q   <= 1'b0;
+      leaf_return_q <= 1'b0;
     end else begin
-      ovf_room_q <= sched_move_ovf_occupancy < (OvfIdxW + 1)'(OvfEntries - SpillMargin);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Pending sides and their contexts
-  // ---------------------------------------------------------------------------
-  // A side waits in pending_q from the slow decision to its switch. A side
-  // that no context holds goes to the lowest idle context, one per cycle, and
-  // a side handed over in the cycle of its decision skips the queue.
-  logic       [NumBookSides-1:0] pending_q;
-  logic       [NumBookSides-1:0] held_side;
-  logic       [NumBookSides-1:0] waiting;
-  logic       [NumBookSides-1:0] finished;
-  logic                          start_found;
-  logic                          idle_found;
-  logic       [      MoverW-1:0] idle_mover;
-
-  always_comb begin
-    held_side = '0;
-    finished  = '0;
-    for (int c = 0; c < NumMovers; c++) begin
-      if (ctx_busy[c]) held_side[ctx_side[c]] = 1'b1;
-      if (ctx_done[c]) finished[ctx_side[c]] = 1'b1;
-    end
-    waiting = pending_q & ~held_side;
-    if (slide_move_slow_s6 && !held_side[slide_move_side_s6]) waiting[slide_move_side_s6] = 1'b1;
-
-    start_found = 1'b0;
-    start_side  = '0;
-    for (int s = NumBookSides - 1; s >= 0; s--) begin
-      if (waiting[s]) begin
-        start_found = 1'b1;
-        start_side  = book_side_t'(s);
-      end
-    end
-
-    idle_found = 1'b0;
-    idle_mover = '0;
-    for (int c = NumMovers - 1; c >= 0; c--) begin
-      if (!ctx_busy[c]) begin
-        idle_found = 1'b1;
-        idle_mover = MoverW'(c);
-      end
-    end
-
-    ctx_start = '0;
-    if (start_found && idle_found) ctx_start[idle_mover] = 1'b1;
-  end
-
-  // A decision that comes in the cycle its side finishes stays pending
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_q <= '0;
-    end else if (slide_move_slow_s6 || (|finished)) begin
-      pending_q <= pending_q & ~finished;
-      if (slide_move_slow_s6) pending_q[slide_move_side_s6] <= 1'b1;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Port arbitration
-  // ---------------------------------------------------------------------------
-  // Every shared port goes to the lowest context that asks. The fast path
-  // takes the switch port ahead of every context.
-  function automatic logic [NumMovers-1:0] first_of(input logic [NumMovers-1:0] request);
-    return request & ~(request - NumMovers'(1));
-  endfunction
-
-  logic [NumMovers-1:0] kill_request;
-  logic [NumMovers-1:0] kill_grant;
-  logic [NumMovers-1:0] find_grant;
-  logic [NumMovers-1:0] read_grant;
-  logic [NumMovers-1:0] ovf_grant;
-  logic [NumMovers-1:0] write_grant;
-  logic [NumMovers-1:0] clear_grant;
-  logic [NumMovers-1:0] switch_grant;
-
-  // A context does not plan in the cycle its side is requested, because the
-  // plan it would take is replaced at the end of that cycle
-  always_comb begin
-    for (int c = 0; c < NumMovers; c++) begin
-      kill_request[c] = ctx_kill_valid[c] &&
-          !(slide_move_slow_s6 && (ctx_side[c] == slide_move_side_s6));
-    end
-  end
-
-  assign kill_grant   = first_of(kill_request);
-  assign find_grant   = first_of(ctx_find_valid);
-  assign read_grant   = first_of(ctx_read_valid);
-  assign ovf_grant    = first_of(ctx_ovf_valid);
-  assign write_grant  = first_of(ctx_write_valid);
-  assign clear_grant  = first_of(ctx_clear_valid);
-  assign switch_grant = slide_move_fast_s6 ? '0 : first_of(ctx_switch_valid);
-
-  logic ovf_load;
-
-  assign ctx_kill_ready   = kill_grant;
-  assign ctx_find_ready   = find_grant;
-  assign ctx_read_ready   = (sched_move_read_ready && !sched_move_read_yield) ? read_grant : '0;
-  assign ctx_ovf_ready    = ovf_load ? ovf_grant : '0;
-  assign ctx_write_ready  = sched_move_write_ready ? write_grant : '0;
-  assign ctx_clear_ready  = clear_grant;
-  assign ctx_switch_ready = switch_grant;
-
-  // Results return in issue order, so the context of each is carried along
-  logic [MoverW-1:0] read_mover;
-  logic [MoverW-1:0] read_mover_r1;
-  logic [MoverW-1:0] ovf_mover;
-  logic [MoverW-1:0] ovf_mover_s1;
-  logic [MoverW-1:0] ovf_mover_s2;
-  logic [MoverW-1:0] write_mover;
-  logic [MoverW-1:0] clear_mover;
-  logic [MoverW-1:0] switch_mover;
-  logic [MoverW-1:0] kill_mover;
-  logic [MoverW-1:0] find_mover;
-  logic              ovf_issue;
-  logic              ovf_issue_s1;
-
-  always_comb begin
-    read_mover   = '0;
-    ovf_mover    = '0;
-    write_mover  = '0;
-    clear_mover  = '0;
-    switch_mover = '0;
-    kill_mover   = '0;
-    find_mover   = '0;
-    for (int c = 0; c < NumMovers; c++) begin
-      if (read_grant[c]) read_mover = MoverW'(c);
-      if (ovf_grant[c]) ovf_mover = MoverW'(c);
-      if (write_grant[c]) write_mover = MoverW'(c);
-      if (clear_grant[c]) clear_mover = MoverW'(c);
-      if (switch_grant[c]) switch_mover = MoverW'(c);
-      if (kill_grant[c]) kill_mover = MoverW'(c);
-      if (find_grant[c]) find_mover = MoverW'(c);
-    end
-  end
-
-  // The overflow op waits in a register, which keeps the context muxes off
-  // the path into the store's compare stage
-  logic                 ovf_request_q;
-  ovf_op_t              ovf_op_q;
-  logic    [MoverW-1:0] ovf_mover_q;
-
-  assign ovf_issue = ovf_request_q && sched_move_ovf_ready;
-  assign ovf_load  = !ovf_request_q || ovf_issue;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_request_q <= 1'b0;
-    end else if (ovf_load) begin
-      ovf_request_q <= |ctx_ovf_valid;
+      if (move_sched_find_hold) leaf_last_q <= leaf_mover;
+      leaf_read_q   <= move_sched_find_hold;
+      leaf_return_q <= leaf_read_q;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ovf_load && (|ctx_ovf_valid)) begin
+    if (move_sched_find_hold) begin
+      leaf_mover_q <= leaf_mover;
+      leaf_side_q  <= ctx_side[leaf_mover];
+      leaf_word_q  <= ctx_leaf_word[leaf_mover];
+    end
+    if (leaf_read_q) leaf_mover_r1 <= leaf_mover_q;
+  end
+
+  assign move_deep_leaf_valid = leaf_read_q;
+  assign move_deep_leaf_side = leaf_side_q;
+  assign move_deep_leaf_word = leaf_word_q;
+  assign ctx_leaf_return = leaf_return_q ? mover_mask_t'(1) << leaf_mover_r1 : '0;
+
+  // ---------------------------------------------------------------------------
+  // Level read
+  // ---------------------------------------------------------------------------
+  mover_t      read_last_q;
+  mover_t      read_mover_r1;
+  mover_mask_t read_choice;
+  mover_t      read_mover;
+  logic        read_issue;
+
+  assign read_choice = round_robin(ctx_read_valid, read_last_q);
+  assign read_mover = encode(read_choice);
+  assign move_sched_read_valid = (ctx_read_valid != '0) && !sched_move_read_yield;
+  assign move_sched_read_side = ctx_side[read_mover];
+  assign move_sched_read_key = ctx_read_key[read_mover];
+  assign read_issue = move_sched_read_valid && sched_move_read_ready;
+  assign ctx_read_grant = read_issue ? read_choice : '0;
+  assign ctx_read_return = sched_move_read_valid_r1 ? mover_mask_t'(1) << read_mover_r1 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_last_q <= '0;
+    end else if (read_issue) begin
+      read_last_q <= read_mover;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) read_mover_r1 <= read_mover;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overflow ops
+  // ---------------------------------------------------------------------------
+  // The op waits in a register, which keeps the context muxes off the path
+  // into the store's compare stage. Its result returns two cycles after issue.
+  logic              ovf_valid_q;
+  ovf_op_t           ovf_op_q;
+  mover_t            ovf_mover_q;
+  mover_t            ovf_last_q;
+  logic              ovf_issue;
+  logic              ovf_load;
+  mover_mask_t       ovf_choice;
+  mover_t            ovf_mover;
+  logic        [1:0] ovf_open_q;
+  mover_t      [1:0] ovf_owner_q;
+
+  assign ovf_issue = ovf_valid_q && sched_move_ovf_ready;
+  assign ovf_load = !ovf_valid_q || ovf_issue;
+  assign ovf_choice = round_robin(ctx_ovf_valid, ovf_last_q);
+  assign ovf_mover = encode(ovf_choice);
+  assign ctx_ovf_grant = ovf_load ? ovf_choice : '0;
+  assign ctx_ovf_return = ovf_open_q[1] ? mover_mask_t'(1) << ovf_owner_q[1] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_valid_q <= 1'b0;
+      ovf_last_q  <= '0;
+      ovf_open_q  <= '0;
+    end else begin
+      if (ovf_load) ovf_valid_q <= ctx_ovf_valid != '0;
+      if (ctx_ovf_grant != '0) ovf_last_q <= ovf_mover;
+      ovf_open_q <= {ovf_open_q[0], ovf_issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ctx_ovf_grant != '0) begin
       ovf_op_q    <= ctx_ovf_op[ovf_mover];
       ovf_mover_q <= ovf_mover;
     end
+    if (ovf_issue) ovf_owner_q[0] <= ovf_mover_q;
+    if (ovf_open_q[0]) ovf_owner_q[1] <= ovf_owner_q[0];
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ovf_issue_s1 <= 1'b0;
-    end else begin
-      ovf_issue_s1 <= ovf_issue;
-    end
-  end
+  assign move_sched_ovf_valid = ovf_valid_q;
+  assign move_sched_ovf_op    = ovf_op_q;
 
-  always_ff @(posedge clk) begin
-    if (move_sched_read_valid && sched_move_read_ready) read_mover_r1 <= read_mover;
-    if (ovf_issue) ovf_mover_s1 <= ovf_mover_q;
-    if (ovf_issue_s1) ovf_mover_s2 <= ovf_mover_s1;
-  end
-
-  always_comb begin
-    for (int c = 0; c < NumMovers; c++) begin
-      ctx_found_valid[c] = sched_move_find_valid && (sched_move_find_mover == MoverW'(c));
-      ctx_read_valid_r1[c] = sched_move_read_valid_r1 && (read_mover_r1 == MoverW'(c));
-      ctx_ovf_result_valid[c] = sched_move_ovf_result_valid && (ovf_mover_s2 == MoverW'(c));
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Shared ports
-  // ---------------------------------------------------------------------------
-  // Refills of other sides keep running. Only the sliding sides stop
-  // searching from the plan to the switch, and any search waits for a cycle
-  // in which the engine searches.
-  assign move_sched_refill_pause = |ctx_find_valid;
-
-  assign move_sched_kill_valid   = |kill_request;
-  assign move_sched_kill_side    = ctx_side[kill_mover];
-
-  assign move_sched_find_valid   = |ctx_find_valid;
-  assign move_sched_find_mover   = find_mover;
-  assign move_sched_find_side    = ctx_side[find_mover];
-  assign move_sched_find_key     = ctx_find_key[find_mover];
-  assign move_sched_find_anchor  = ctx_find_anchor[find_mover];
-  assign move_sched_find_first   = ctx_find_first[find_mover];
-
-  assign move_sched_read_valid   = (|ctx_read_valid) && !sched_move_read_yield;
-  assign move_sched_read_side    = ctx_side[read_mover];
-  assign move_sched_read_key     = ctx_read_key[read_mover];
-
-  assign move_sched_ovf_valid    = ovf_request_q;
-  assign move_sched_ovf_op       = ovf_op_q;
-
-  assign move_sched_write_valid  = |ctx_write_valid;
-  assign move_sched_write_side   = ctx_side[write_mover];
-  assign move_sched_write_key    = ctx_write_level[write_mover].key;
-  assign move_sched_write_qty    = ctx_write_level[write_mover].qty;
-  assign move_sched_write_count  = ctx_write_level[write_mover].count;
-
-  assign move_deep_clear_valid   = |ctx_clear_valid;
-  assign move_deep_clear_side    = ctx_side[clear_mover];
-  assign move_deep_clear_mask    = ctx_clear_mask[clear_mover];
-
-  // ---------------------------------------------------------------------------
-  // Anchor switch and lost levels
-  // ---------------------------------------------------------------------------
-  assign move_slide_switch_valid = |switch_grant;
-  assign move_slide_switch_side  = ctx_side[switch_mover];
-  assign move_slide_switch_key   = ctx_switch_key[switch_mover];
-
+  // A spilled level that found the store full is lost
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_sched_lost_valid <= 1'b0;
       move_sched_lost_book  <= '0;
     end else begin
-      move_sched_lost_valid <= (|switch_grant) && ctx_switch_lost[switch_mover];
-      move_sched_lost_book  <= ctx_side[switch_mover][BookSideW-1:1];
+      move_sched_lost_valid <= ovf_open_q[1] && sched_move_ovf_result_valid &&
+                               (sched_move_ovf_result.kind == OvfInsert) &&
+                               sched_move_ovf_result.full;
+      move_sched_lost_book <= sched_move_ovf_result.book_side[BookSideW-1:1];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Sides moving
+  // Level store write
   // ---------------------------------------------------------------------------
-  always_comb begin
-    move_sched_side_moving = '0;
-    move_slide_busy        = pending_q;
-    for (int c = 0; c < NumMovers; c++) begin
-      if (ctx_moving[c]) move_sched_side_moving[ctx_side[c]] = 1'b1;
-      if (ctx_busy[c]) move_slide_busy[ctx_side[c]] = 1'b1;
+  mover_t      write_last_q;
+  mover_mask_t write_choice;
+  mover_t      write_mover;
+
+  assign write_choice = round_robin(ctx_write_valid, write_last_q);
+  assign write_mover = encode(write_choice);
+  assign ctx_write_grant = sched_move_write_ready ? write_choice : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_last_q <= '0;
+    end else if (ctx_write_grant != '0) begin
+      write_last_q <= write_mover;
     end
   end
 
-  assign move_slide_pending = pending_q;
+  assign move_sched_write_valid = ctx_write_valid != '0;
+  assign move_sched_write_side  = ctx_side[write_mover];
+  assign move_sched_write_key   = ctx_write_level[write_mover].key;
+  assign move_sched_write_qty   = ctx_write_level[write_mover].qty;
+  assign move_sched_write_count = ctx_write_level[write_mover].count;
+
+  // ---------------------------------------------------------------------------
+  // Summary clear and switch
+  // ---------------------------------------------------------------------------
+  // Each happens once per slide, so the lowest context goes first
+  mover_t clear_mover;
+  mover_t done_mover;
+
+  assign ctx_clear_grant = lowest(ctx_clear_valid);
+  assign clear_mover = encode(ctx_clear_grant);
+  assign move_deep_clear_valid = ctx_clear_valid != '0;
+  assign move_deep_clear_side = ctx_side[clear_mover];
+  assign move_deep_clear_mask = ctx_clear_mask[clear_mover];
+
+  assign ctx_done_grant = lowest(ctx_done_valid);
+  assign done_mover = encode(ctx_done_grant);
+  assign move_sched_done_valid = ctx_done_valid != '0;
+  assign move_sched_done_side = ctx_side[done_mover];
+  assign move_sched_done_key = ctx_target[done_mover];
 
 endmodule

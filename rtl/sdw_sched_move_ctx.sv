@@ -1,5 +1,5 @@
 // =============================================================================
-// sdw_sched_move_ctx.sv : one slide context of the move engine
+// sdw_sched_move_ctx.sv : one context of the slide engine
 // =============================================================================
 
 module sdw_sched_move_ctx
@@ -8,456 +8,394 @@ module sdw_sched_move_ctx
 (
     input logic clk,
     input logic rst_n,
-    input logic move_ctx_phase_odd,
 
-    // Side handed to the context
+    // Start
     input  logic       move_ctx_start,
     input  book_side_t move_ctx_start_side,
+    input  key_t       move_ctx_start_anchor,
+    input  key_t       move_ctx_start_target,
+    input  logic       move_ctx_start_write_valid,
+    input  level_t     move_ctx_start_write_level,
+    input  leaf_bits_t move_ctx_start_summary,
     output logic       ctx_move_busy,
-    output logic       ctx_move_moving,
     output book_side_t ctx_move_side,
+    output key_t       ctx_move_target,
 
-    // State of the context's side
-    input key_t      move_ctx_plan_key,
-    input logic      move_ctx_plan_void,
-    input logic      move_ctx_anchor_valid,
-    input key_t      move_ctx_anchor_key,
-    input logic      move_ctx_book_storing,
-    input logic      move_ctx_drain_recent,
-    input logic      move_ctx_ovf_room,
-
-    // Refill kill at the plan
-    output logic ctx_move_kill_valid,
-    input  logic move_ctx_kill_ready,
-
-    // Find-next
-    output logic       ctx_move_find_valid,
-    output key_t       ctx_move_find_key,
-    output key_t       ctx_move_find_anchor,
-    output logic       ctx_move_find_first,
-    input  logic       move_ctx_find_ready,
-    input  logic       move_ctx_found_valid,
-    input  logic [2:0] move_ctx_found_num,
-    input  logic       move_ctx_found_exhausted,
-    input  key_t [3:0] move_ctx_found_keys,
+    // Leaf words
+    output logic             ctx_move_leaf_valid,
+    output leaf_word_t [1:0] ctx_move_leaf_word,
+    input  logic             move_ctx_leaf_grant,
+    input  logic             move_ctx_leaf_return,
+    input  leaf_bits_t [1:0] move_ctx_leaf_bits,
 
     // Level read
     output logic   ctx_move_read_valid,
     output key_t   ctx_move_read_key,
-    input  logic   move_ctx_read_ready,
-    input  logic   move_ctx_read_valid_r1,
-    input  qty_t   move_ctx_read_qty_r1,
-    input  count_t move_ctx_read_count_r1,
+    input  logic   move_ctx_read_grant,
+    input  logic   move_ctx_read_return,
+    input  qty_t   move_ctx_read_qty,
+    input  count_t move_ctx_read_count,
 
     // Overflow store, of whose result only the level and flags are read
     output logic        ctx_move_ovf_valid,
     output ovf_op_t     ctx_move_ovf_op,
-    input  logic        move_ctx_ovf_ready,
-    input  logic        move_ctx_ovf_result_valid,
+    input  logic        move_ctx_ovf_grant,
+    input  logic        move_ctx_ovf_return,
     /* verilator lint_off UNUSEDSIGNAL */
     input  ovf_result_t move_ctx_ovf_result,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Restore write through store slot B
+    // Level store write through slot B
     output logic   ctx_move_write_valid,
     output level_t ctx_move_write_level,
-    input  logic   move_ctx_write_ready,
+    input  logic   move_ctx_write_grant,
 
-    // Summary bits of reassigned words
+    // Summary clear
     output logic       ctx_move_clear_valid,
     output leaf_bits_t ctx_move_clear_mask,
-    input  logic       move_ctx_clear_ready,
+    input  logic       move_ctx_clear_grant,
 
-    // Anchor switch, with the lost-level flag of the slide
-    output logic ctx_move_switch_valid,
-    output key_t ctx_move_switch_key,
-    output logic ctx_move_switch_lost,
-    input  logic move_ctx_switch_ready,
-    output logic ctx_move_done
+    // Anchor switch
+    output logic ctx_move_done_valid,
+    input  logic move_ctx_done_grant
 );
 
+  localparam int unsigned QueueWords = 4;
+  localparam int unsigned LevelSlots = 4;
+  localparam int unsigned WordKeyW = KeyW - LeafBitW;
   localparam key_t WindowLast = key_t'(WindowKeys - 1);
   localparam key_t WindowSpan = key_t'(WindowKeys);
 
-  localparam int unsigned BatchLevels = 4;
+  typedef logic [WordKeyW-1:0] word_key_t;
+  typedef logic [1:0] slot_index_t;
+  typedef logic [2:0] slot_count_t;
 
-  function automatic logic key_lt(input key_t a, input key_t b);
-    return $signed(a) < $signed(b);
+  typedef struct packed {
+    word_key_t  key;
+    leaf_bits_t bits;
+  } queued_word_t;
+
+  // Bits whose index has bit b set, for the one-hot to binary encode
+  function automatic leaf_bits_t [LeafBitW-1:0] index_masks();
+    leaf_bits_t [LeafBitW-1:0] masks;
+    leaf_word_t                index;
+    for (int i = 0; i < LeafBits; i++) begin
+      index = leaf_word_t'(i);
+      for (int b = 0; b < LeafBitW; b++) begin
+        masks[b][i] = index[b];
+      end
+    end
+    return masks;
   endfunction
 
-  typedef enum logic [3:0] {
-    EngIdle,
-    EngWait,
-    EngFind,
-    EngFindWait,
-    EngSpill,
-    EngInsert,
-    EngInsertWait,
-    EngEvict,
-    EngEvictWait,
-    EngClear,
-    EngFinish,
-    EngRestore,
-    EngSwitch
-  } engine_state_e;
+  localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
 
-  typedef logic [2:0] batch_count_t;
-
-  engine_state_e                   state_q;
-  book_side_t                      eng_side_q;
-  logic                            eng_moved_q;
-  logic                            eng_better_q;
-  logic                            eng_lost_q;
-  key_t                            eng_old_q;
-  key_t                            eng_new_q;
-  leaf_bits_t                      eng_mask_q;
-  key_t                            eng_cursor_q;
-  logic                            eng_first_q;
-  logic                            eng_exhausted_q;
-  logic          [      OvfIdxW:0] eng_kept_q;
-  level_t                          eng_level_q;
-
-  // Spill batch from one search
-  batch_count_t                    batch_num_q;
-  key_t          [BatchLevels-1:0] batch_keys_q;
-  level_t        [BatchLevels-1:0] batch_level_q;
-  batch_count_t                    read_index_q;
-  batch_count_t                    return_index_q;
-  batch_count_t                    insert_index_q;
-  batch_count_t                    inserts_open_q;
-
-  // Restore queue
-  batch_count_t                    takes_open_q;
-  logic                            takes_done_q;
-  level_t        [BatchLevels-1:0] restore_level_q;
-  logic          [            1:0] restore_head_q;
-  logic          [            1:0] restore_tail_q;
-  batch_count_t                    restore_count_q;
+  // Index of the highest set bit, the deepest key or word. The bit order is
+  // reversed so that a two's complement isolates it in log depth.
+  function automatic leaf_word_t highest(input leaf_bits_t bits);
+    leaf_bits_t reversed;
+    leaf_bits_t lowest;
+    leaf_word_t index;
+    for (int i = 0; i < LeafBits; i++) begin
+      reversed[i] = bits[LeafBits-1-i];
+    end
+    lowest = reversed & (~reversed + leaf_bits_t'(1));
+    for (int b = 0; b < LeafBitW; b++) begin
+      index[b] = |(lowest & IndexMask[b]);
+    end
+    return ~index;
+  endfunction
 
   // ---------------------------------------------------------------------------
-  // Plan
+  // Slide registers
   // ---------------------------------------------------------------------------
-  // The target the trigger decided is planned once no change of the side
-  // placed without that target has a store or overflow write left and no
-  // held write of the side can still land. A side that lost its anchor
-  // meanwhile is left alone.
-  key_t                            plan_distance;
-  logic                            plan_move;
-  logic                            plan_better;
-  logic                            plan_every;
-  key_t                            plan_target;
-  logic                            plan_now;
+  logic                          busy_q;
+  logic                          fresh_q;
+  logic                          better_q;
+  logic                          every_q;
+  book_side_t                    side_q;
+  key_t                          anchor_q;
+  key_t                          target_q;
+  logic                          cleared_q;
+  logic                          takes_done_q;
+  logic                          settle_q;
+  logic                          write_pending_q;
+  level_t                        write_level_q;
+
+  // Spill words, positions counted in words from the old anchor
+  leaf_bits_t                    word_mask_q;
+  logic         [           1:0] leaf_open_q;
+  leaf_word_t   [           1:0] leaf_pos_q;
+  queued_word_t [QueueWords-1:0] queue_q;
+  slot_index_t                   queue_head_q;
+  slot_index_t                   queue_tail_q;
+  slot_count_t                   queue_count_q;
+  logic                          read_open_q;
+  key_t                          read_key_q;
+
+  // Levels between the level store and the overflow store
+  level_t       [LevelSlots-1:0] slot_q;
+  slot_index_t                   slot_head_q;
+  slot_index_t                   slot_tail_q;
+  slot_count_t                   slot_count_q;
+  slot_count_t                   ops_open_q;
+
+  // ---------------------------------------------------------------------------
+  // Start
+  // ---------------------------------------------------------------------------
+  logic                          start_better;
+  word_key_t                     start_distance;
+  logic                          start_every;
+  leaf_word_t                    start_words;
+  leaf_word_t                    start_anchor_word;
+  leaf_bits_t                    start_relative;
+  leaf_bits_t                    start_leaving;
 
   always_comb begin
-    plan_target = move_ctx_plan_key;
-    plan_distance = plan_target - move_ctx_anchor_key;
-    plan_better = key_lt(plan_target, move_ctx_anchor_key);
-    plan_move = move_ctx_anchor_valid && !move_ctx_plan_void &&
-        (plan_target != move_ctx_anchor_key);
-    plan_every = plan_better ? !key_lt(-WindowSpan, plan_distance) :
-        !key_lt(plan_distance, WindowSpan);
+    start_better = $signed(move_ctx_start_target) < $signed(move_ctx_start_anchor);
+    start_distance = start_better ?
+        move_ctx_start_anchor[KeyW-1:LeafBitW] - move_ctx_start_target[KeyW-1:LeafBitW] :
+        move_ctx_start_target[KeyW-1:LeafBitW] - move_ctx_start_anchor[KeyW-1:LeafBitW];
+    start_every = start_distance[WordKeyW-1:LeafWordW] != '0;
+    start_words = start_distance[LeafWordW-1:0];
+    start_anchor_word = move_ctx_start_anchor[SlotW-1:LeafBitW];
+    for (int p = 0; p < LeafBits; p++) begin
+      start_relative[p] = move_ctx_start_summary[leaf_word_t'(p)+start_anchor_word];
+      start_leaving[p]  = start_every || ((LeafWordW + 1)'(p) + (LeafWordW + 1)'(start_words) >=
+                                          (LeafWordW + 1)'(LeafBits));
+    end
   end
 
-  assign ctx_move_kill_valid = (state_q == EngWait) && !move_ctx_book_storing &&
-                               !move_ctx_drain_recent;
-  assign plan_now = ctx_move_kill_valid && move_ctx_kill_ready;
+  // ---------------------------------------------------------------------------
+  // Leaf words
+  // ---------------------------------------------------------------------------
+  leaf_word_t       deep_pos;
+  leaf_word_t       next_pos;
+  logic             pair_wanted;
+  logic       [1:0] leaf_pushed;
+  word_key_t        anchor_word_key;
+
+  assign deep_pos = highest(word_mask_q);
+  assign next_pos = highest(word_mask_q & ~(leaf_bits_t'(1) << deep_pos));
+  assign pair_wanted = (word_mask_q & ~(leaf_bits_t'(1) << deep_pos)) != '0;
+  assign anchor_word_key = anchor_q[KeyW-1:LeafBitW];
+
+  assign ctx_move_leaf_valid = busy_q && (word_mask_q != '0) &&
+                               ((queue_count_q + slot_count_t'(leaf_open_q[0]) +
+                                 slot_count_t'(leaf_open_q[1])) <= 3'd2);
+  assign ctx_move_leaf_word[0] = deep_pos + anchor_q[SlotW-1:LeafBitW];
+  assign ctx_move_leaf_word[1] = (pair_wanted ? next_pos : deep_pos) + anchor_q[SlotW-1:LeafBitW];
+
+  // Empty words are dropped at the return
+  always_comb begin
+    for (int w = 0; w < 2; w++) begin
+      leaf_pushed[w] = move_ctx_leaf_return && leaf_open_q[w] && (move_ctx_leaf_bits[w] != '0);
+    end
+  end
 
   // ---------------------------------------------------------------------------
-  // Port requests
+  // Level reads
   // ---------------------------------------------------------------------------
-  logic read_issue;
-  logic spill_want;
-  logic spill_issue;
-  logic spill_result;
-  logic spill_done;
-  logic spill_last;
-  logic spill_end;
-  logic inserts_back;
-  logic spill_serial;
-  logic take_want;
-  logic take_issue;
-  logic take_result;
-  logic take_level;
-  logic write_issue;
-  logic restore_done;
-  logic find_issue;
-  logic clear_issue;
-  logic switch_issue;
+  leaf_word_t head_bit;
+  leaf_bits_t head_left;
+  logic       head_pop;
 
-  assign ctx_move_find_valid = (state_q == EngFind) && !move_ctx_phase_odd;
-  assign find_issue = ctx_move_find_valid && move_ctx_find_ready;
+  assign head_bit = highest(queue_q[queue_head_q].bits);
+  assign head_left = queue_q[queue_head_q].bits & ~(leaf_bits_t'(1) << head_bit);
+  assign head_pop = move_ctx_read_grant && (head_left == '0);
 
-  assign ctx_move_read_valid = (state_q == EngSpill) && (read_index_q != batch_num_q);
-  assign read_issue = ctx_move_read_valid && move_ctx_read_ready;
+  assign ctx_move_read_valid = busy_q && (queue_count_q != '0) &&
+                               ((slot_count_q + slot_count_t'(read_open_q)) <
+                                slot_count_t'(LevelSlots));
+  assign ctx_move_read_key = {queue_q[queue_head_q].key, head_bit};
 
-  assign spill_want   = (state_q == EngSpill) && (insert_index_q != return_index_q) &&
-                        move_ctx_ovf_room;
-  assign spill_issue = spill_want && move_ctx_ovf_ready;
-  assign spill_result = move_ctx_ovf_result_valid && (inserts_open_q != '0);
-  assign spill_done = insert_index_q == batch_num_q;
-  // The batch ends with the last insert, so the next search or the clear
-  // follows at once
-  assign spill_last = spill_issue && ((insert_index_q + 3'd1) == batch_num_q);
-  assign spill_end = (state_q == EngSpill) && (spill_done || spill_last);
-  // The last open insert may return in this cycle
-  assign inserts_back = (inserts_open_q == '0) || ((inserts_open_q == 3'd1) && spill_result);
-  // Out of room, the next level goes alone once the open inserts are back
-  assign spill_serial = (state_q == EngSpill) && !move_ctx_ovf_room && (inserts_open_q == '0) &&
-                        (insert_index_q != return_index_q);
+  // ---------------------------------------------------------------------------
+  // Overflow ops
+  // ---------------------------------------------------------------------------
+  logic take_wanted;
+  logic result_level;
 
-  assign take_want    = (state_q == EngRestore) && !takes_done_q &&
-                        ((takes_open_q + restore_count_q) < batch_count_t'(BatchLevels));
-  assign take_issue = take_want && move_ctx_ovf_ready;
-  assign take_result = move_ctx_ovf_result_valid && (takes_open_q != '0);
-  assign take_level = take_result && (move_ctx_ovf_result.num_levels != '0);
-  assign ctx_move_write_valid = restore_count_q != '0;
-  assign write_issue = ctx_move_write_valid && move_ctx_write_ready;
-  assign restore_done = takes_done_q && (takes_open_q == '0) && (restore_count_q == '0);
+  assign take_wanted = busy_q && !better_q && !takes_done_q &&
+                       ((ops_open_q + slot_count_q) < slot_count_t'(LevelSlots));
+  assign ctx_move_ovf_valid = busy_q && (better_q ? (slot_count_q != '0) : take_wanted);
 
-  assign ctx_move_ovf_valid = spill_want || take_want || (state_q == EngInsert) ||
-                              (state_q == EngEvict);
+  always_comb begin
+    ctx_move_ovf_op = '0;
+    ctx_move_ovf_op.book_side = side_q;
+    if (better_q) begin
+      ctx_move_ovf_op.kind  = OvfInsert;
+      ctx_move_ovf_op.key   = slot_q[slot_head_q].key;
+      ctx_move_ovf_op.qty   = slot_q[slot_head_q].qty;
+      ctx_move_ovf_op.count = slot_q[slot_head_q].count;
+    end else begin
+      ctx_move_ovf_op.kind  = OvfTake;
+      ctx_move_ovf_op.key   = anchor_q + WindowLast;
+      ctx_move_ovf_op.limit = target_q + WindowSpan;
+    end
+  end
 
-  assign ctx_move_clear_valid = (state_q == EngClear) && eng_moved_q;
-  assign clear_issue = (state_q == EngClear) && (!eng_moved_q || move_ctx_clear_ready);
+  assign result_level = move_ctx_ovf_return && !better_q && (move_ctx_ovf_result.num_levels != '0);
 
-  assign ctx_move_switch_valid = (state_q == EngSwitch) && eng_moved_q;
-  assign switch_issue = (state_q == EngSwitch) && (!eng_moved_q || move_ctx_switch_ready);
+  // ---------------------------------------------------------------------------
+  // Level store writes
+  // ---------------------------------------------------------------------------
+  // The trigger's own level shares its slot with a leaving level, so it is
+  // written only once every level read of the spill has been issued.
+  logic spill_read;
+  logic restore_write;
+
+  assign spill_read = (word_mask_q != '0) || (leaf_open_q != '0) || (queue_count_q != '0);
+  assign restore_write = !better_q && (slot_count_q != '0);
+  assign ctx_move_write_valid = busy_q && cleared_q &&
+                                (restore_write || (write_pending_q && !spill_read));
+  assign ctx_move_write_level = restore_write ? slot_q[slot_head_q] : write_level_q;
+
+  // ---------------------------------------------------------------------------
+  // Summary clear and switch
+  // ---------------------------------------------------------------------------
+  assign ctx_move_clear_valid = busy_q && !fresh_q && !cleared_q;
+  assign ctx_move_clear_mask = better_q ? word_range(
+      target_q[SlotW-1:LeafBitW], anchor_q[SlotW-1:LeafBitW], every_q
+  ) : word_range(
+      anchor_q[SlotW-1:LeafBitW], target_q[SlotW-1:LeafBitW], every_q
+  );
+
+  assign ctx_move_done_valid = busy_q && cleared_q && !spill_read && !read_open_q &&
+                               (slot_count_q == '0) && (ops_open_q == '0) &&
+                               (better_q || takes_done_q) && !write_pending_q && !settle_q;
 
   // ---------------------------------------------------------------------------
   // Control
   // ---------------------------------------------------------------------------
+  logic        slot_push;
+  logic        slot_pop;
+  logic        write_slot;
+  slot_count_t queue_pushes;
+
+  assign write_slot = move_ctx_write_grant && restore_write;
+  assign slot_push = (move_ctx_read_return && better_q) || result_level;
+  assign slot_pop = (move_ctx_ovf_grant && better_q) || write_slot;
+  assign queue_pushes = slot_count_t'(leaf_pushed[0]) + slot_count_t'(leaf_pushed[1]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q         <= EngIdle;
-      eng_side_q      <= '0;
-      eng_moved_q     <= 1'b0;
-      eng_lost_q      <= 1'b0;
-      eng_kept_q      <= '0;
-      batch_num_q     <= '0;
-      read_index_q    <= '0;
-      return_index_q  <= '0;
-      insert_index_q  <= '0;
-      inserts_open_q  <= '0;
-      takes_open_q    <= '0;
+      busy_q          <= 1'b0;
+      fresh_q         <= 1'b0;
+      better_q        <= 1'b0;
+      every_q         <= 1'b0;
+      side_q          <= '0;
+      cleared_q       <= 1'b0;
       takes_done_q    <= 1'b0;
-      restore_head_q  <= '0;
-      restore_tail_q  <= '0;
-      restore_count_q <= '0;
+      settle_q        <= 1'b0;
+      write_pending_q <= 1'b0;
+      word_mask_q     <= '0;
+      leaf_open_q     <= '0;
+      queue_head_q    <= '0;
+      queue_tail_q    <= '0;
+      queue_count_q   <= '0;
+      read_open_q     <= 1'b0;
+      slot_head_q     <= '0;
+      slot_tail_q     <= '0;
+      slot_count_q    <= '0;
+      ops_open_q      <= '0;
     end else begin
-      // Batch reads and spill inserts
-      if (read_issue) read_index_q <= read_index_q + 3'd1;
-      if (move_ctx_read_valid_r1) return_index_q <= return_index_q + 3'd1;
-      if (spill_issue) insert_index_q <= insert_index_q + 3'd1;
-      if (spill_issue || spill_result) begin
-        inserts_open_q <= inserts_open_q + 3'(spill_issue) - 3'(spill_result);
-      end
-      if (spill_result) begin
-        if (move_ctx_ovf_result.full) begin
-          eng_lost_q <= 1'b1;
-        end else begin
-          eng_kept_q <= eng_kept_q + 1'b1;
-        end
-      end
+      fresh_q     <= move_ctx_start;
+      settle_q    <= move_ctx_write_grant;
+      read_open_q <= move_ctx_read_grant;
 
-      // Restore takes and writes
-      if (take_issue || take_result) begin
-        takes_open_q <= takes_open_q + 3'(take_issue) - 3'(take_result);
-      end
-      if (take_result && (!take_level || move_ctx_ovf_result.exhausted)) takes_done_q <= 1'b1;
-      if (take_level) restore_tail_q <= restore_tail_q + 2'd1;
-      if (write_issue) restore_head_q <= restore_head_q + 2'd1;
-      if (take_level || write_issue) begin
-        restore_count_q <= restore_count_q + 3'(take_level) - 3'(write_issue);
+      // Start and switch
+      if (move_ctx_start) begin
+        busy_q          <= 1'b1;
+        better_q        <= start_better;
+        every_q         <= start_every;
+        side_q          <= move_ctx_start_side;
+        cleared_q       <= 1'b0;
+        takes_done_q    <= 1'b0;
+        write_pending_q <= move_ctx_start_write_valid;
+        word_mask_q     <= start_better ? start_relative & start_leaving : '0;
+      end else if (move_ctx_done_grant) begin
+        busy_q <= 1'b0;
       end
 
-      case (state_q)
-        EngIdle: begin
-          eng_moved_q <= 1'b0;
-          eng_lost_q  <= 1'b0;
-          eng_kept_q  <= '0;
-          if (move_ctx_start) begin
-            eng_side_q <= move_ctx_start_side;
-            state_q    <= EngWait;
-          end
-        end
+      if (move_ctx_clear_grant) cleared_q <= 1'b1;
+      if (move_ctx_write_grant && !restore_write) write_pending_q <= 1'b0;
 
-        // Events of the book already started finish their store and
-        // overflow writes, while other books go on
-        EngWait: begin
-          if (plan_now) begin
-            eng_moved_q  <= plan_move;
-            takes_done_q <= 1'b0;
-            if (!plan_move) begin
-              state_q <= EngSwitch;
-            end else begin
-              state_q <= plan_better ? EngFind : EngClear;
-            end
-          end
-        end
+      // Leaf reads
+      if (move_ctx_leaf_grant) begin
+        word_mask_q <= word_mask_q & ~(leaf_bits_t'(1) << deep_pos) &
+                       ~(leaf_bits_t'(pair_wanted) << next_pos);
+        leaf_open_q <= {pair_wanted, 1'b1};
+      end else if (move_ctx_leaf_return) begin
+        leaf_open_q <= '0;
+      end
 
-        // Spill: list the leaving levels against the old anchor
-        EngFind: begin
-          if (find_issue) state_q <= EngFindWait;
-        end
+      // Word queue
+      if (head_pop) queue_head_q <= queue_head_q + 2'd1;
+      queue_tail_q  <= queue_tail_q + queue_pushes[1:0];
+      queue_count_q <= queue_count_q + queue_pushes - slot_count_t'(head_pop);
 
-        EngFindWait: begin
-          if (move_ctx_found_valid) begin
-            batch_num_q    <= move_ctx_found_num;
-            read_index_q   <= '0;
-            return_index_q <= '0;
-            insert_index_q <= '0;
-            state_q        <= (move_ctx_found_num == '0) ? EngClear : EngSpill;
-          end
-        end
+      // Level slots
+      if (slot_push) slot_tail_q <= slot_tail_q + 2'd1;
+      if (slot_pop) slot_head_q <= slot_head_q + 2'd1;
+      slot_count_q <= slot_count_q + slot_count_t'(slot_push) - slot_count_t'(slot_pop);
+      ops_open_q <= ops_open_q + slot_count_t'(move_ctx_ovf_grant) -
+                    slot_count_t'(move_ctx_ovf_return);
 
-        // Reads and inserts of the batch overlap, shallowest first
-        EngSpill: begin
-          if (spill_serial) begin
-            state_q <= EngInsert;
-          end else if (spill_end) begin
-            state_q <= eng_exhausted_q ? EngClear : EngFind;
-          end
-        end
-
-        EngInsert: begin
-          if (move_ctx_ovf_ready) state_q <= EngInsertWait;
-        end
-
-        // When the store fills, the shallowest level spilled by this slide
-        // is evicted to keep the deepest ones
-        EngInsertWait: begin
-          if (move_ctx_ovf_result_valid) begin
-            if (!move_ctx_ovf_result.full) begin
-              eng_kept_q     <= eng_kept_q + 1'b1;
-              insert_index_q <= insert_index_q + 3'd1;
-              state_q        <= EngSpill;
-            end else if (eng_kept_q != '0) begin
-              eng_lost_q <= 1'b1;
-              state_q    <= EngEvict;
-            end else begin
-              eng_lost_q     <= 1'b1;
-              insert_index_q <= insert_index_q + 3'd1;
-              state_q        <= EngSpill;
-            end
-          end
-        end
-
-        EngEvict: begin
-          if (move_ctx_ovf_ready) state_q <= EngEvictWait;
-        end
-
-        EngEvictWait: begin
-          if (move_ctx_ovf_result_valid) begin
-            eng_kept_q <= eng_kept_q - 1'b1;
-            state_q    <= EngInsert;
-          end
-        end
-
-        // Spilled words are emptied after the spill, reused words before
-        // the restore
-        EngClear: begin
-          if (clear_issue) state_q <= eng_better_q ? EngFinish : EngRestore;
-        end
-
-        EngFinish: begin
-          if (inserts_back) state_q <= EngSwitch;
-        end
-
-        EngRestore: begin
-          if (restore_done) state_q <= EngSwitch;
-        end
-
-        EngSwitch: begin
-          if (switch_issue) state_q <= EngIdle;
-        end
-
-        default: state_q <= EngIdle;
-      endcase
+      // Takes end at the first empty or last result
+      if (move_ctx_ovf_return && !better_q &&
+          ((move_ctx_ovf_result.num_levels == '0) || move_ctx_ovf_result.exhausted)) begin
+        takes_done_q <= 1'b1;
+      end
     end
   end
 
   // ---------------------------------------------------------------------------
   // Datapath
   // ---------------------------------------------------------------------------
-  logic [1:0] last_index;
-
-  assign last_index = 2'(batch_num_q - 3'd1);
-
   always_ff @(posedge clk) begin
-    if (plan_now) begin
-      eng_better_q <= plan_better;
-      eng_old_q <= move_ctx_anchor_key;
-      eng_new_q <= plan_target;
-      eng_cursor_q <= plan_every ? move_ctx_anchor_key : plan_target + WindowLast;
-      eng_first_q <= plan_every;
-      eng_mask_q <= plan_better ? word_range(
-          plan_target[SlotW-1:LeafBitW], move_ctx_anchor_key[SlotW-1:LeafBitW], plan_every
-      ) : word_range(
-          move_ctx_anchor_key[SlotW-1:LeafBitW], plan_target[SlotW-1:LeafBitW], plan_every
-      );
-    end else if (spill_end) begin
-      eng_cursor_q <= batch_keys_q[last_index];
-      eng_first_q  <= 1'b0;
+    if (move_ctx_start) begin
+      anchor_q      <= move_ctx_start_anchor;
+      target_q      <= move_ctx_start_target;
+      write_level_q <= move_ctx_start_write_level;
     end
 
-    if ((state_q == EngFindWait) && move_ctx_found_valid) begin
-      eng_exhausted_q <= move_ctx_found_exhausted;
-      batch_keys_q    <= move_ctx_found_keys;
+    if (move_ctx_leaf_grant) begin
+      leaf_pos_q[0] <= deep_pos;
+      leaf_pos_q[1] <= next_pos;
     end
 
-    if (move_ctx_read_valid_r1) begin
-      batch_level_q[return_index_q[1:0]] <= '{
-          key: batch_keys_q[return_index_q[1:0]],
-          qty: move_ctx_read_qty_r1,
-          count: move_ctx_read_count_r1
+    if (leaf_pushed[0]) begin
+      queue_q[queue_tail_q] <= '{
+          key: anchor_word_key + word_key_t'(leaf_pos_q[0]),
+          bits: move_ctx_leaf_bits[0]
       };
     end
+    if (leaf_pushed[1]) begin
+      queue_q[queue_tail_q+slot_index_t'(leaf_pushed[0])] <= '{
+          key: anchor_word_key + word_key_t'(leaf_pos_q[1]),
+          bits: move_ctx_leaf_bits[1]
+      };
+    end
+    if (move_ctx_read_grant && !head_pop) queue_q[queue_head_q].bits <= head_left;
 
-    if (spill_serial) eng_level_q <= batch_level_q[insert_index_q[1:0]];
+    if (move_ctx_read_grant) read_key_q <= ctx_move_read_key;
 
-    if (take_level) restore_level_q[restore_tail_q] <= move_ctx_ovf_result.level0;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Requests
-  // ---------------------------------------------------------------------------
-  assign ctx_move_busy        = state_q != EngIdle;
-  assign ctx_move_moving      = (state_q != EngIdle) && (state_q != EngWait);
-  assign ctx_move_side        = eng_side_q;
-
-  assign ctx_move_find_key    = eng_cursor_q;
-  assign ctx_move_find_anchor = eng_old_q;
-  assign ctx_move_find_first  = eng_first_q;
-
-  assign ctx_move_read_key    = batch_keys_q[read_index_q[1:0]];
-
-  always_comb begin
-    ctx_move_ovf_op = '0;
-    ctx_move_ovf_op.book_side = eng_side_q;
-    ctx_move_ovf_op.kind = OvfTake;
-    if (state_q == EngSpill) begin
-      ctx_move_ovf_op.kind  = OvfInsert;
-      ctx_move_ovf_op.key   = batch_level_q[insert_index_q[1:0]].key;
-      ctx_move_ovf_op.qty   = batch_level_q[insert_index_q[1:0]].qty;
-      ctx_move_ovf_op.count = batch_level_q[insert_index_q[1:0]].count;
-    end else if (state_q == EngInsert) begin
-      ctx_move_ovf_op.kind  = OvfInsert;
-      ctx_move_ovf_op.key   = eng_level_q.key;
-      ctx_move_ovf_op.qty   = eng_level_q.qty;
-      ctx_move_ovf_op.count = eng_level_q.count;
-    end else if (state_q == EngEvict) begin
-      ctx_move_ovf_op.key   = eng_new_q + WindowLast;
-      ctx_move_ovf_op.limit = eng_old_q + WindowSpan;
-    end else begin
-      ctx_move_ovf_op.key   = eng_old_q + WindowLast;
-      ctx_move_ovf_op.limit = eng_new_q + WindowSpan;
+    if (move_ctx_read_return && better_q) begin
+      slot_q[slot_tail_q] <= '{
+          key: read_key_q,
+          qty: move_ctx_read_qty,
+          count: move_ctx_read_count
+      };
+    end else if (result_level) begin
+      slot_q[slot_tail_q] <= move_ctx_ovf_result.level0;
     end
   end
 
-  assign ctx_move_write_level = restore_level_q[restore_head_q];
-  assign ctx_move_clear_mask  = eng_mask_q;
-  assign ctx_move_switch_key  = eng_new_q;
-  assign ctx_move_switch_lost = eng_lost_q;
-  assign ctx_move_done        = switch_issue;
+  // ---------------------------------------------------------------------------
+  // State
+  // ---------------------------------------------------------------------------
+  assign ctx_move_busy   = busy_q;
+  assign ctx_move_side   = side_q;
+  assign ctx_move_target = target_q;
 
 endmodule
