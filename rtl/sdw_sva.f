@@ -21,3 +21,4 @@ rtl/sva/sdw_slide_sva.sv
 rtl/sva/sdw_sched_slide_sva.sv
 rtl/sva/sdw_move_ctx_sva.sv
 rtl/sva/sdw_move_sva.sv
+rtl/sva/sdw_sched_wait_sva.sv
