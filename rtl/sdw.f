@@ -35,6 +35,7 @@ rtl/sdw_sched_result.sv
 rtl/sdw_sched_locate.sv
 rtl/sdw_sched_slots.sv
 rtl/sdw_sched_wait.sv
+rtl/sdw_sched_ovf_level.sv
 rtl/sdw_sched.sv
 rtl/sdw_snap_queue.sv
 rtl/sdw_snap.sv

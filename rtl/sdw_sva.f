@@ -22,3 +22,4 @@ rtl/sva/sdw_sched_slide_sva.sv
 rtl/sva/sdw_move_ctx_sva.sv
 rtl/sva/sdw_move_sva.sv
 rtl/sva/sdw_sched_wait_sva.sv
+rtl/sva/sdw_sched_ovf_level_sva.sv
