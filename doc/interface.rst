@@ -405,9 +405,9 @@ counter. Clears, rejected events and events of a stale book are stopped the
 same way, and so is every later event of the book while earlier ones wait.
 The stopped events wait in a buffer of 32 events shared by all books. Each
 applies no earlier than the cycle after its book's slide ends and before any
-later event of its book. It takes the first free ladder cycle, which is one
-that no started event uses or the cycle of a started event of the same book,
-which then waits behind it. Its record therefore leaves in output cycles that
+later event of its book. It applies in an event ladder cycle that no started
+event uses, or in the cycle of a started event of its own book, which then
+waits behind it. Its record therefore leaves in output cycles that
 other records leave, and its latency depends on traffic. A stopped event that
 triggers a slide that moves levels stops its book again. A slide that finds
 four slides already running waits to start, and its book is stopped in the

@@ -267,8 +267,10 @@ A refill append whose side's ladder is empty may set the top. Such an append
 is not passed in the cycle before a pass of an event of its book, because
 that event was placed in S+3 against the anchor that the append's slide
 would switch. The append is dropped from the pass and the refill contexts of
-its side are killed in the same cycle, so the side searches again. An engine
-kill in that cycle waits one cycle in a register.
+its side are killed in the same cycle, so the side searches again. The
+refill takes one kill and one anchor switch per cycle. An engine kill that
+meets such a kill, or the fast one of two anchor switches in one cycle, waits
+in a per-side mask and is passed on in a later cycle, lowest side first.
 
 Refills of a sliding side are bounded by the keys that *A* and *A'* both keep
 in the window, from the cycle the side is pending or running. A side starts

@@ -18,23 +18,18 @@ rtl/sdw_ovf.sv
 rtl/sdw_sched_pkg.sv
 rtl/sdw_sched_refill_ctx.sv
 rtl/sdw_sched_refill.sv
-rtl/sdw_sched_held.sv
-rtl/sdw_sched_park.sv
-rtl/sdw_sched_defer.sv
 rtl/sdw_sched_slide.sv
+rtl/sdw_sched_wait.sv
 rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
 rtl/sdw_sched_overflow.sv
 rtl/sdw_sched_total.sv
 rtl/sdw_sched_anchor.sv
 rtl/sdw_sched_stale.sv
-rtl/sdw_sched_block.sv
 rtl/sdw_sched_search.sv
-rtl/sdw_sched_placed.sv
 rtl/sdw_sched_result.sv
 rtl/sdw_sched_locate.sv
 rtl/sdw_sched_slots.sv
-rtl/sdw_sched_wait.sv
 rtl/sdw_sched_ovf_level.sv
 rtl/sdw_sched.sv
 rtl/sdw_snap_queue.sv

@@ -53,11 +53,15 @@ module sdw_sched
     input  count_t        deep_sched_b_count_s6,
     input  logic          deep_sched_b_wrap_s6,
 
-    // Summary bitmap
+    // Summary bitmap and leaf words
     input  leaf_bits_t [NumBookSides-1:0] deep_sched_summary,
     output logic                          sched_deep_clear_valid,
     output book_side_t                    sched_deep_clear_side,
     output leaf_bits_t                    sched_deep_clear_mask,
+    output logic                          sched_deep_leaf_valid,
+    output book_side_t                    sched_deep_leaf_side,
+    output leaf_word_t [             1:0] sched_deep_leaf_word,
+    input  leaf_bits_t [             1:0] deep_sched_leaf_bits_r1,
 
     // Find-next
     output logic                      sched_deep_find_valid_f0,
@@ -89,13 +93,17 @@ module sdw_sched
     output logic                    sched_ovf_op_valid,
     output ovf_op_t                 sched_ovf_op,
     input  ovf_result_t             ovf_sched_result,
+    // The occupancy is read by the register block only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [OvfIdxW:0] ovf_sched_occupancy,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Egress, ingress and registers
     output logic                           sched_egress_valid_s6,
     output event_done_t                    sched_egress_done_s6,
     output stale_req_t                     sched_ingress_stale,
     output logic                           sched_regs_refill,
+    output logic        [       OvfIdxW:0] sched_regs_ovf_high_water,
     output logic                           sched_regs_slide,
     output book_side_t                     sched_regs_slide_side,
     output logic        [NumBookSides-1:0] sched_snap_side_busy,
@@ -145,37 +153,165 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   logic         [NumBookSides-1:0]            anchor_valid_q;
   key_t         [NumBookSides-1:0]            anchor_key_q;
-  logic         [NumBookSides-1:0]            anchor_moved_q;
+  key_t         [NumBookSides-1:0]            guard_low_q;
+  key_t         [NumBookSides-1:0]            guard_high_q;
   level_total_t [NumBookSides-1:0]            total_q;
   logic         [NumBookSides-1:0]            ovf_nonempty;
-
-  logic                                       switch_valid;
-  book_side_t                                 switch_side;
+  logic         [NumBookSides-1:0]            ovf_best_valid;
+  key_t         [NumBookSides-1:0]            ovf_best_bound;
+  logic         [NumBookSides-1:0][OvfIdxW:0] ovf_levels_packed;
   ovf_owner_e                                 owner_s2;
-  key_t                                       switch_key;
   logic                                       release_s5;
   book_side_t                                 release_side_s5;
 
-  logic         [NumBookSides-1:0][OvfIdxW:0] ovf_levels_packed;
+  logic                                       switch_valid;
+  book_side_t                                 switch_side;
+  key_t                                       switch_key;
+  key_t                                       switch_low;
+  key_t                                       switch_high;
+  logic         [    NumBooks-1:0]            book_stop;
+  logic         [NumBookSides-1:0]            side_pending;
+  logic         [NumBookSides-1:0]            side_moving;
+  key_t         [NumBookSides-1:0]            slide_target;
 
-  // Slide state read before the slide unit and the move engine
-  logic         [NumBookSides-1:0]            slide_busy;
-  logic         [NumBookSides-1:0]            move_busy;
-  key_t         [NumBookSides-1:0]            slide_plan_key;
-  logic         [NumBookSides-1:0]            slide_plan_void;
-  logic         [NumBookSides-1:0]            orphan_q;
-  logic         [NumBookSides-1:0]            defer_side_busy;
-  logic         [NumBookSides-1:0]            held_busy;
-  logic         [NumBookSides-1:0]            held_stored;
-  logic         [NumBookSides-1:0]            switch_now;
-  logic                                       defer_ovf_take;
-  logic         [NumBookSides-1:0]            side_sliding;
-  logic         [NumBookSides-1:0]            release_wait_q;
+  // Slide engine
+  logic                                       move_start_ready;
+  logic                                       move_done_valid;
+  book_side_t                                 move_done_side;
+  key_t                                       move_done_key;
+  logic                                       move_lost_valid;
+  book_t                                      move_lost_book;
+  // The engine's own busy flags are covered by the running flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [NumBookSides-1:0]            move_side_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                       move_kill_valid;
+  book_side_t                                 move_kill_side;
+  // The engine reads both leaf copies in the next cycle, so no find-next
+  // starts while this is high
+  logic                                       refill_pause;
+
+  // ---------------------------------------------------------------------------
+  // Event history from the start
+  // ---------------------------------------------------------------------------
+  logic         [             2:0]            start_history_q;
+  book_t        [             2:0]            start_book_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_history_q <= '0;
+    end else begin
+      start_history_q <= {start_history_q[1:0], ingress_sched_start_s0};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ingress_sched_start_s0) start_book_q[0] <= ingress_sched_book_s0;
+    for (int k = 1; k < 3; k++) begin
+      if (start_history_q[k-1]) start_book_q[k] <= start_book_q[k-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Wait buffer
+  // ---------------------------------------------------------------------------
+  localparam int unsigned WaitDepth = 32;
+  localparam int unsigned WaitFreeW = $clog2(WaitDepth) + 1;
+  // Events that can still reach S+3 once the block is read, see the block
+  localparam int unsigned WaitMargin = 4;
+
+  logic                         wait_push_valid;
+  level_event_t                 wait_push_event;
+  logic                         wait_push_front;
+  logic                         wait_head_valid;
+  book_t                        wait_head_book;
+  level_event_t                 wait_head_event;
+  logic                         wait_pop;
+  logic         [ NumBooks-1:0] wait_waiting;
+  logic         [WaitFreeW-1:0] wait_free;
+
+  sdw_sched_wait #(
+      .Depth(WaitDepth)
+  ) u_wait (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .sched_wait_push_valid  (wait_push_valid),
+      .sched_wait_push_event  (wait_push_event),
+      .sched_wait_push_front  (wait_push_front),
+      .sched_wait_book_ready  (~book_stop),
+      .sched_wait_prefer_valid(start_history_q[0]),
+      .sched_wait_prefer_book (start_book_q[0]),
+      .wait_sched_head_valid  (wait_head_valid),
+      .wait_sched_head_book   (wait_head_book),
+      .wait_sched_head_event  (wait_head_event),
+      .sched_wait_pop         (wait_pop),
+      .wait_sched_book_waiting(wait_waiting),
+      .wait_sched_free        (wait_free)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Replay, S+2
+  // ---------------------------------------------------------------------------
+  // A ready book's oldest event passes in an odd ladder cycle that no started
+  // event takes, or in the cycle of a started event of its own book, which
+  // then waits behind it. In that second case a pass of the book in S+4 could
+  // stop the book again, and the replay and the started event would then
+  // both need the buffer's one push, so the head is left for later.
+  logic         valid_s4;
+  logic         commit_s4;
+  event_t       ev_s4;
+  logic         replay_valid_q;
+  level_event_t replay_event_q;
+  logic         replay_slot;
+  logic         sel_valid_s2;
+  book_t        sel_book_s2;
+
+  assign replay_slot = !ordtab_sched_sel_valid_s2 ||
+                       ((ordtab_sched_sel_book_s2 == wait_head_book) &&
+                        !(valid_s4 && commit_s4 && (ev_s4.book == wait_head_book)));
+  assign wait_pop = !phase_odd_q && wait_head_valid && !book_stop[wait_head_book] && replay_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_valid_q <= 1'b0;
+    end else begin
+      replay_valid_q <= wait_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wait_pop) replay_event_q <= wait_head_event;
+  end
+
+  assign sel_valid_s2 = ordtab_sched_sel_valid_s2 || wait_pop;
+  assign sel_book_s2  = ordtab_sched_sel_valid_s2 ? ordtab_sched_sel_book_s2 : wait_head_book;
+
+  // ---------------------------------------------------------------------------
+  // Stop, S+3
+  // ---------------------------------------------------------------------------
+  // A replay that meets a new stop of its book goes back to the front. A
+  // started event of a stopped book, or of a book with waiting events or a
+  // replay in this cycle, joins the back.
+  logic         new_stop_s3;
+  logic         replay_stop_s3;
+  logic         event_pass_s3;
+  level_event_t event_s3;
+
+  assign new_stop_s3 = ordtab_sched_valid_s3 &&
+                       (replay_valid_q || book_stop[ordtab_sched_event_s3.ev.book] ||
+                        wait_waiting[ordtab_sched_event_s3.ev.book]);
+  assign replay_stop_s3 = replay_valid_q && book_stop[replay_event_q.ev.book];
+  assign event_pass_s3 = (replay_valid_q && !replay_stop_s3) ||
+                         (ordtab_sched_valid_s3 && !new_stop_s3);
+  assign event_s3 = replay_valid_q ? replay_event_q : ordtab_sched_event_s3;
+
+  assign wait_push_valid = new_stop_s3 || replay_stop_s3;
+  assign wait_push_front = replay_stop_s3;
+  assign wait_push_event = replay_stop_s3 ? replay_event_q : ordtab_sched_event_s3;
 
   // ---------------------------------------------------------------------------
   // Refill engine
   // ---------------------------------------------------------------------------
-  logic                          event_pass_s3;
   logic                          event_commit_s3;
   logic                          event_clear_s3;
   book_side_t                    event_side_s3;
@@ -183,11 +319,6 @@ module sdw_sched
   book_t                         refill_sel_book;
   logic                          refill_op_valid;
   ladder_op_t                    refill_op;
-  logic                          refill_pause;
-  logic       [NumBookSides-1:0] side_moving;
-  logic       [NumBookSides-1:0] side_moving_q;
-  logic                          refill_kill_valid;
-  book_side_t                    refill_kill_side;
   logic                          kill_valid;
   book_side_t                    kill_side;
   logic                          refill_find_valid;
@@ -204,7 +335,10 @@ module sdw_sched
   logic                          slide_read_r1;
   logic                          snap_read_r1;
   logic                          refill_found_valid;
+  // The engine makes no find-next request
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                          slide_found_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          refill_ovf_valid;
   book_side_t                    refill_ovf_side;
   key_t                          refill_ovf_key;
@@ -212,9 +346,58 @@ module sdw_sched
   logic                          refill_ovf_grant;
   logic                          ovf0_s3;
   logic                          ovf1_s3;
+  logic       [NumBookSides-1:0] side_settling;
+  logic       [NumBookSides-1:0] done_last_q;
 
-  localparam int unsigned NumMovers = 4;
-  localparam int unsigned MoverW = 2;
+  // A side searches again only once the anchor register holds the engine's
+  // switch, which it takes at the end of the engine's last cycle
+  always_comb begin
+    side_settling = done_last_q;
+    if (move_done_valid) side_settling[move_done_side] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_last_q <= '0;
+    end else begin
+      done_last_q <= '0;
+      if (move_done_valid) done_last_q[move_done_side] <= 1'b1;
+    end
+  end
+
+  // The refill is told of one anchor switch per cycle. A fast switch and an
+  // engine's switch can meet, and the later one is told from a mask.
+  logic       [NumBookSides-1:0] tell_wait_q;
+  logic                          tell_valid;
+  book_side_t                    tell_side;
+  logic                          tell_wait_found;
+  book_side_t                    tell_wait_side;
+
+  always_comb begin
+    tell_wait_found = 1'b0;
+    tell_wait_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (tell_wait_q[s]) begin
+        tell_wait_found = 1'b1;
+        tell_wait_side  = book_side_t'(s);
+      end
+    end
+    tell_valid = move_done_valid || switch_valid || tell_wait_found;
+    tell_side  = move_done_valid ? move_done_side : (switch_valid ? switch_side : tell_wait_side);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tell_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (tell_valid && (tell_side == book_side_t'(s))) tell_wait_q[s] <= 1'b0;
+        if (switch_valid && move_done_valid && (switch_side == book_side_t'(s))) begin
+          tell_wait_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
 
   sdw_sched_refill #(
       .NumContexts(NumContexts),
@@ -226,20 +409,20 @@ module sdw_sched
       .sched_refill_event_valid_s3  (event_pass_s3 && !event_clear_s3),
       .sched_refill_event_commit_s3 (event_commit_s3),
       .sched_refill_event_side_s3   (event_side_s3),
-      .sched_refill_change0_s3      (ordtab_sched_event_s3.change0),
-      .sched_refill_change1_s3      (ordtab_sched_event_s3.change1),
+      .sched_refill_change0_s3      (event_s3.change0),
+      .sched_refill_change1_s3      (event_s3.change1),
       .sched_refill_ovf_s3          ({ovf1_s3, ovf0_s3}),
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
-      .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
+      .sched_refill_clear_book_s3   (event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
-      .sched_refill_side_block      ((side_moving_q & ~side_moving) | defer_side_busy | held_stored),
-      .sched_refill_side_sliding    (move_busy),
-      .sched_refill_plan_key        (slide_plan_key),
+      .sched_refill_side_block      (side_settling),
+      .sched_refill_side_sliding    (side_pending | side_moving),
+      .sched_refill_plan_key        (slide_target),
       .sched_refill_kill_valid      (kill_valid),
       .sched_refill_kill_side       (kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
-      .sched_refill_switch_valid    (switch_valid),
-      .sched_refill_switch_side     (switch_side),
+      .sched_refill_switch_valid    (tell_valid),
+      .sched_refill_switch_side     (tell_side),
       .ladder_refill_status         (ladder_sched_status),
       .sched_refill_anchor_key      (anchor_key_q),
       .refill_deep_find_valid_f0    (refill_find_valid),
@@ -282,10 +465,57 @@ module sdw_sched
   );
 
   // ---------------------------------------------------------------------------
+  // Appends that may set the top
+  // ---------------------------------------------------------------------------
+  // An append into an empty ladder sets the top, and its slide could switch
+  // the anchor after the event of its book in S+2 was placed. Such an append
+  // is left out of the pass and the side's refills are killed, so the side
+  // searches again. An engine kill in that cycle waits in a register.
+  book_side_t                    append_side;
+  logic                          append_hold;
+  logic       [NumBookSides-1:0] kill_wait_q;
+  logic                          kill_wait_found;
+  book_side_t                    kill_wait_side;
+
+  assign append_side = book_side(refill_op.book, refill_op.side);
+  assign append_hold = !phase_odd_q && refill_op_valid && (refill_op.kind == LadAppend) &&
+                       sel_valid_s2 && (sel_book_s2 == refill_op.book) &&
+                       (ladder_sched_status[append_side].count == '0);
+
+  always_comb begin
+    kill_wait_found = 1'b0;
+    kill_wait_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (kill_wait_q[s]) begin
+        kill_wait_found = 1'b1;
+        kill_wait_side  = book_side_t'(s);
+      end
+    end
+    kill_valid = append_hold || kill_wait_found || move_kill_valid;
+    kill_side  = append_hold ? append_side : (kill_wait_found ? kill_wait_side : move_kill_side);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_wait_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (!append_hold && kill_wait_found && (kill_wait_side == book_side_t'(s))) begin
+          kill_wait_q[s] <= 1'b0;
+        end
+        if (move_kill_valid && (append_hold || kill_wait_found) &&
+            (move_kill_side == book_side_t'(s))) begin
+          kill_wait_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Ladder select
   // ---------------------------------------------------------------------------
-  assign sched_ladder_sel_valid_s2 = phase_odd_q ? refill_sel_valid : ordtab_sched_sel_valid_s2;
-  assign sched_ladder_sel_book_s2  = phase_odd_q ? refill_sel_book : ordtab_sched_sel_book_s2;
+  assign sched_ladder_sel_valid_s2 = phase_odd_q ? refill_sel_valid : sel_valid_s2;
+  assign sched_ladder_sel_book_s2  = phase_odd_q ? refill_sel_book : sel_book_s2;
 
   // ---------------------------------------------------------------------------
   // Store location, S+3
@@ -298,37 +528,22 @@ module sdw_sched
   store_loc_e                loc1_s3;
   logic                      wrap_next_s3;
   logic       [NumBooks-1:0] stale_q;
+  logic       [NumBooks-1:0] lost_q;
   epoch_t     [NumBooks-1:0] book_epoch_q;
 
-  assign ev_s3 = ordtab_sched_event_s3.ev;
-  assign event_pass_s3 = ordtab_sched_valid_s3;
+  assign ev_s3 = event_s3.ev;
   assign event_clear_s3 = ev_s3.event_type == EvClear;
-  assign event_side_s3 = book_side(ev_s3.book, ordtab_sched_event_s3.side);
+  assign event_side_s3 = book_side(ev_s3.book, event_s3.side);
   // An error found in S+5 of the previous event of the book drops this event
   // in the same cycle, because the flag is only set at the end of it.
   assign stale_book_s3 = stale_q[ev_s3.book] || wrap_next_s3;
 
-  logic [1:0] moving_s3;
-  logic [1:0] ovf_copy_s3;
-  logic [1:0] defer_hit_s3;
-  logic [1:0] held_probe_hit_s3;
-
   sdw_sched_locate u_locate (
       .sched_locate_anchor_valid_s3(anchor_valid_s3),
       .sched_locate_anchor_s3      (anchor_s3),
-      .sched_locate_side_s3        (event_side_s3),
-      .sched_locate_key_s3         ({ordtab_sched_event_s3.change1.key,
-                                     ordtab_sched_event_s3.change0.key}),
-      .defer_locate_hit_s3         (defer_hit_s3),
-      .held_locate_hit_s3          (held_probe_hit_s3),
-      .move_locate_busy            (move_busy),
-      .slide_locate_plan_void      (slide_plan_void),
-      .slide_locate_plan_key       (slide_plan_key),
-      .sched_locate_orphan         (orphan_q),
+      .sched_locate_key_s3         ({event_s3.change1.key, event_s3.change0.key}),
       .locate_sched_loc0_s3        (loc0_s3),
-      .locate_sched_loc1_s3        (loc1_s3),
-      .locate_sched_moving_s3      (moving_s3),
-      .locate_sched_ovf_copy_s3    (ovf_copy_s3)
+      .locate_sched_loc1_s3        (loc1_s3)
   );
 
   assign event_commit_s3 = event_clear_s3 || (!ev_s3.drop && !stale_book_s3);
@@ -345,12 +560,12 @@ module sdw_sched
       sched_ladder_op_s3         = '0;
       sched_ladder_op_s3.kind    = event_clear_s3 ? LadClear : LadEvent;
       sched_ladder_op_s3.book    = ev_s3.book;
-      sched_ladder_op_s3.side    = ordtab_sched_event_s3.side;
-      sched_ladder_op_s3.change0 = ordtab_sched_event_s3.change0;
-      sched_ladder_op_s3.change1 = ordtab_sched_event_s3.change1;
+      sched_ladder_op_s3.side    = event_s3.side;
+      sched_ladder_op_s3.change0 = event_s3.change0;
+      sched_ladder_op_s3.change1 = event_s3.change1;
       sched_ladder_commit_s3     = event_commit_s3;
     end else begin
-      sched_ladder_op_valid_s3 = refill_op_valid;
+      sched_ladder_op_valid_s3 = refill_op_valid && !append_hold;
     end
   end
 
@@ -370,25 +585,23 @@ module sdw_sched
   // A drop by a wrap found in S+5 settles late in the cycle, so it only
   // gates the overflow request and never picks the port's owner or fields
   assign ovf_pick0_s3 = event_pass_s3 && !event_clear_s3 &&
-                        ordtab_sched_event_s3.change0.valid && (loc0_s3 == LocOvf);
+                        event_s3.change0.valid && (loc0_s3 == LocOvf);
   assign ovf_pick1_s3 = event_pass_s3 && !event_clear_s3 &&
-                        ordtab_sched_event_s3.change1.valid && (loc1_s3 == LocOvf);
+                        event_s3.change1.valid && (loc1_s3 == LocOvf);
   assign ovf0_s3 = ovf_pick0_s3 && event_commit_s3;
   assign ovf1_s3 = ovf_pick1_s3 && event_commit_s3;
   assign ovf_event_s3 = ovf_pick0_s3 || ovf_pick1_s3;
   assign ovf_clear_s3 = event_pass_s3 && event_clear_s3;
   assign ovf_first1_s3 = !ovf0_s3;
-  assign ovf_change_s3 = ovf_pick0_s3 ? ordtab_sched_event_s3.change0 :
-                                        ordtab_sched_event_s3.change1;
+  assign ovf_change_s3 = ovf_pick0_s3 ? event_s3.change0 : event_s3.change1;
 
   // ---------------------------------------------------------------------------
   // Event record, S+3 to S+4
   // ---------------------------------------------------------------------------
+  // A level lost by a slide marks the book's next event, unless it is a
+  // clear, which forgets the mark
   event_t        ev_next_s3;
-  logic          valid_s4;
-  event_t        ev_s4;
   logic          side_s4;
-  logic          commit_s4;
   logic          clear_s4;
   level_change_t change0_s4;
   level_change_t change1_s4;
@@ -397,10 +610,6 @@ module sdw_sched
   logic          ovf_a_s4;
   logic          ovf_b_s4;
   logic          ovf_first1_s4;
-  logic [1:0]    moving_s4;
-  logic [1:0]    defer_hit_s4;
-  logic [1:0]    ovf_copy_s4;
-  logic [1:0]    held_hit_s4;
 
   always_comb begin
     ev_next_s3 = ev_s3;
@@ -408,6 +617,22 @@ module sdw_sched
       ev_next_s3.drop  = 1'b1;
       ev_next_s3.stale = 1'b1;
       ev_next_s3.error = ErrNone;
+    end
+    if (!event_clear_s3 && lost_q[ev_s3.book]) begin
+      ev_next_s3.drop  = 1'b1;
+      ev_next_s3.stale = 1'b1;
+      if (ev_s3.error == ErrNone) ev_next_s3.error = ErrOvfFull;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else begin
+      for (int b = 0; b < NumBooks; b++) begin
+        if (event_pass_s3 && (ev_s3.book == book_t'(b))) lost_q[b] <= 1'b0;
+        if (move_lost_valid && (move_lost_book == book_t'(b))) lost_q[b] <= 1'b1;
+      end
     end
   end
 
@@ -422,36 +647,27 @@ module sdw_sched
   always_ff @(posedge clk) begin
     if (event_pass_s3) begin
       ev_s4 <= ev_next_s3;
-      side_s4 <= ordtab_sched_event_s3.side;
+      side_s4 <= event_s3.side;
       commit_s4 <= event_commit_s3;
       clear_s4 <= event_clear_s3;
-      change0_s4 <= ordtab_sched_event_s3.change0;
-      change1_s4 <= ordtab_sched_event_s3.change1;
-      change0_s4.valid <= ordtab_sched_event_s3.change0.valid && event_commit_s3 && !event_clear_s3;
-      change1_s4.valid <= ordtab_sched_event_s3.change1.valid && event_commit_s3 && !event_clear_s3;
+      change0_s4 <= event_s3.change0;
+      change1_s4 <= event_s3.change1;
+      change0_s4.valid <= event_s3.change0.valid && event_commit_s3 && !event_clear_s3;
+      change1_s4.valid <= event_s3.change1.valid && event_commit_s3 && !event_clear_s3;
       loc0_s4 <= loc0_s3;
       loc1_s4 <= loc1_s3;
       ovf_a_s4 <= ovf0_s3 || ovf1_s3;
       ovf_b_s4 <= ovf0_s3 && ovf1_s3;
       ovf_first1_s4 <= ovf_first1_s3;
-      moving_s4 <= moving_s3;
-      defer_hit_s4 <= defer_hit_s3;
-      held_hit_s4 <= held_probe_hit_s3;
-      ovf_copy_s4 <= ovf_copy_s3;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Store slots, S+4
   // ---------------------------------------------------------------------------
-  // The append result is of no use to the event path
-  /* verilator lint_off UNUSEDSIGNAL */
   ladder_result_t result_s4;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           deep0_s4;
   logic           deep1_s4;
-  logic           held0_s4;
-  logic           held1_s4;
   logic           store0_s4;
   logic           store1_s4;
   logic           swap_s4;
@@ -463,37 +679,6 @@ module sdw_sched
   assign side_bs_s4 = book_side(ev_s4.book, side_s4);
   assign deep0_s4 = change0_s4.valid && (loc0_s4 == LocDeep);
   assign deep1_s4 = change1_s4.valid && (loc1_s4 == LocDeep);
-  // A moving change is deferred as a delta when the ladder did not apply it,
-  // or when its key is in the overflow store under one anchor and in the
-  // window under the other, where a copy of the level may sit that an
-  // absolute write would duplicate. Otherwise it is held as an absolute
-  // level. A key better than the window under either anchor has no stored
-  // copy, and a delta of it applied before the move would find no store. A
-  // deferred change below the ladder leaves its record unfinished.
-  logic [1:0] defer_s4;
-  logic [1:0] patch_s4;
-
-  // A key with a held write has no stored copy, so a change of it that the
-  // ladder applied joins the held write.
-  function automatic logic defer_change(input logic defer_hit, input logic held_hit,
-                                        input logic moving, input logic in_ladder,
-                                        input logic ovf_copy);
-    if (defer_hit) return 1'b1;
-    if (!in_ladder) return moving || held_hit;
-    return moving && ovf_copy && !held_hit;
-  endfunction
-
-  assign defer_s4[0] = valid_s4 && change0_s4.valid &&
-                       defer_change(defer_hit_s4[0], held_hit_s4[0], moving_s4[0],
-                                    result_s4.change0.in_ladder, ovf_copy_s4[0]);
-  assign defer_s4[1] = valid_s4 && change1_s4.valid &&
-                       defer_change(defer_hit_s4[1], held_hit_s4[1], moving_s4[1],
-                                    result_s4.change1.in_ladder, ovf_copy_s4[1]);
-  assign patch_s4[0] = defer_s4[0] && !result_s4.change0.in_ladder;
-  assign patch_s4[1] = defer_s4[1] && !result_s4.change1.in_ladder;
-
-  assign held0_s4 = change0_s4.valid && (loc0_s4 == LocHeld) && !defer_s4[0];
-  assign held1_s4 = change1_s4.valid && (loc1_s4 == LocHeld) && !defer_s4[1];
   assign store0_s4 = deep0_s4 && !result_s4.change0.in_ladder;
   assign store1_s4 = deep1_s4 && !result_s4.change1.in_ladder;
 
@@ -508,162 +693,48 @@ module sdw_sched
                            result_s4.change1.qty_wrap);
   assign event_b_s4 = valid_s4 && !clear_s4 && (swap_s4 ? deep0_s4 : deep1_s4);
 
-  // Slot B in an even cycle that the event leaves takes a restore of a slide
-  // or a held write. Neither needs a read.
-  logic       slide_write_valid;
-  book_side_t slide_write_side;
-  key_t       slide_write_key;
-  qty_t       slide_write_qty;
-  count_t     slide_write_count;
-  logic       slide_write_take;
-  logic       drain_valid;
-  book_side_t drain_side;
-  key_t       drain_key;
-  qty_t       drain_qty;
-  count_t     drain_count;
-  logic       drain_take;
-  logic       spill_valid;
-  book_side_t spill_side;
-  key_t       spill_key;
-  qty_t       spill_qty;
-  count_t     spill_count;
-  logic       spill_take;
-
-  logic          defer_store_valid;
-  book_side_t    defer_store_side;
-  level_change_t defer_store_change;
-  logic          defer_store_take;
+  logic       move_write_valid;
+  book_side_t move_write_side;
+  key_t       move_write_key;
+  qty_t       move_write_qty;
+  count_t     move_write_count;
+  logic       move_write_take;
 
   sdw_sched_slots u_slots (
-      .sched_slots_phase_odd   (phase_odd_q),
-      .sched_slots_valid_s4    (valid_s4),
-      .sched_slots_clear_s4    (clear_s4),
-      .sched_slots_side_s4     (side_bs_s4),
-      .sched_slots_change0_s4  (change0_s4),
-      .sched_slots_change1_s4  (change1_s4),
-      .ladder_slots_change0_s4 (result_s4.change0),
-      .ladder_slots_change1_s4 (result_s4.change1),
-      .sched_slots_swap_s4     (swap_s4),
-      .sched_slots_deep0_s4    (deep0_s4),
-      .sched_slots_deep1_s4    (deep1_s4),
-      .sched_slots_store0_s4   (store0_s4),
-      .sched_slots_store1_s4   (store1_s4),
-      .sched_slots_event_b_s4  (event_b_s4),
-      .move_slots_write_valid  (slide_write_valid),
-      .move_slots_write_side   (slide_write_side),
-      .move_slots_write_key    (slide_write_key),
-      .move_slots_write_qty    (slide_write_qty),
-      .move_slots_write_count  (slide_write_count),
-      .slots_move_write_take   (slide_write_take),
-      .sched_slots_orphan      (orphan_q),
-      .defer_slots_store_valid (defer_store_valid),
-      .defer_slots_store_side  (defer_store_side),
-      .defer_slots_store_change(defer_store_change),
-      .slots_defer_store_take  (defer_store_take),
-      .held_slots_drain_valid  (drain_valid),
-      .held_slots_drain_side   (drain_side),
-      .held_slots_drain_key    (drain_key),
-      .held_slots_drain_qty    (drain_qty),
-      .held_slots_drain_count  (drain_count),
-      .slots_held_drain_take   (drain_take),
-      .sched_deep_a_valid_s4   (sched_deep_a_valid_s4),
-      .sched_deep_a_clear_s4   (sched_deep_a_clear_s4),
-      .sched_deep_a_side_s4    (sched_deep_a_side_s4),
-      .sched_deep_a_change_s4  (sched_deep_a_change_s4),
-      .sched_deep_a_store_s4   (sched_deep_a_store_s4),
-      .sched_deep_a_qty_s4     (sched_deep_a_qty_s4),
-      .sched_deep_a_count_s4   (sched_deep_a_count_s4),
-      .sched_deep_b_valid_s4   (sched_deep_b_valid_s4),
-      .sched_deep_b_side_s4    (sched_deep_b_side_s4),
-      .sched_deep_b_change_s4  (sched_deep_b_change_s4),
-      .sched_deep_b_store_s4   (sched_deep_b_store_s4),
-      .sched_deep_b_qty_s4     (sched_deep_b_qty_s4),
-      .sched_deep_b_count_s4   (sched_deep_b_count_s4)
+      .sched_slots_phase_odd  (phase_odd_q),
+      .sched_slots_valid_s4   (valid_s4),
+      .sched_slots_clear_s4   (clear_s4),
+      .sched_slots_side_s4    (side_bs_s4),
+      .sched_slots_change0_s4 (change0_s4),
+      .sched_slots_change1_s4 (change1_s4),
+      .ladder_slots_change0_s4(result_s4.change0),
+      .ladder_slots_change1_s4(result_s4.change1),
+      .sched_slots_swap_s4    (swap_s4),
+      .sched_slots_deep0_s4   (deep0_s4),
+      .sched_slots_deep1_s4   (deep1_s4),
+      .sched_slots_store0_s4  (store0_s4),
+      .sched_slots_store1_s4  (store1_s4),
+      .sched_slots_event_b_s4 (event_b_s4),
+      .move_slots_write_valid (move_write_valid),
+      .move_slots_write_side  (move_write_side),
+      .move_slots_write_key   (move_write_key),
+      .move_slots_write_qty   (move_write_qty),
+      .move_slots_write_count (move_write_count),
+      .slots_move_write_take  (move_write_take),
+      .sched_deep_a_valid_s4  (sched_deep_a_valid_s4),
+      .sched_deep_a_clear_s4  (sched_deep_a_clear_s4),
+      .sched_deep_a_side_s4   (sched_deep_a_side_s4),
+      .sched_deep_a_change_s4 (sched_deep_a_change_s4),
+      .sched_deep_a_store_s4  (sched_deep_a_store_s4),
+      .sched_deep_a_qty_s4    (sched_deep_a_qty_s4),
+      .sched_deep_a_count_s4  (sched_deep_a_count_s4),
+      .sched_deep_b_valid_s4  (sched_deep_b_valid_s4),
+      .sched_deep_b_side_s4   (sched_deep_b_side_s4),
+      .sched_deep_b_change_s4 (sched_deep_b_change_s4),
+      .sched_deep_b_store_s4  (sched_deep_b_store_s4),
+      .sched_deep_b_qty_s4    (sched_deep_b_qty_s4),
+      .sched_deep_b_count_s4  (sched_deep_b_count_s4)
   );
-
-  // ---------------------------------------------------------------------------
-  // Held writes
-  // ---------------------------------------------------------------------------
-  localparam int unsigned HeldEntries = 16;
-  localparam int unsigned HeldFreeW = $clog2(HeldEntries) + 1;
-
-  logic [NumBookSides-1:0] drain_recent_q;
-  logic [NumBookSides-1:0] drain_recent;
-  logic [   HeldFreeW-1:0] held_free;
-  // Held inserts in flight to the overflow store, for the worse fast path
-  logic [NumBookSides-1:0] held_slide_ovf_pending;
-  logic [NumBookSides-1:0] held_side_enable;
-  book_side_t              defer_head_side;
-  key_t                    defer_head_key;
-  logic                    defer_head_held;
-
-  sdw_sched_held #(
-      .Entries(HeldEntries)
-  ) u_held (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sched_held_write_valid({valid_s4 && held1_s4, valid_s4 && held0_s4}),
-      .sched_held_write_side(side_bs_s4),
-      .sched_held_write_key({change1_s4.key, change0_s4.key}),
-      .sched_held_write_qty({result_s4.change1.qty, result_s4.change0.qty}),
-      .sched_held_write_count({result_s4.change1.count, result_s4.change0.count}),
-      .sched_held_direct_valid({valid_s4 && deep1_s4, valid_s4 && deep0_s4}),
-      .sched_held_direct_key({change1_s4.key, change0_s4.key}),
-      .sched_held_probe_valid({event_pass_s3 && ordtab_sched_event_s3.change1.valid,
-                               event_pass_s3 && ordtab_sched_event_s3.change0.valid}),
-      .sched_held_probe_side(event_side_s3),
-      .sched_held_probe_key({ordtab_sched_event_s3.change1.key, ordtab_sched_event_s3.change0.key}),
-      .held_sched_probe_hit(held_probe_hit_s3),
-      .sched_held_query_side(defer_head_side),
-      .sched_held_query_key(defer_head_key),
-      .held_sched_query_hit(defer_head_held),
-      .sched_held_clear_valid(valid_s4 && clear_s4),
-      .sched_held_clear_book(ev_s4.book),
-      .sched_held_anchor_valid(anchor_valid_q),
-      .sched_held_anchor_key(anchor_key_q),
-      .sched_held_anchor_moved(anchor_moved_q),
-      .sched_held_side_enable(held_side_enable),
-      .held_sched_drain_valid(drain_valid),
-      .held_sched_drain_side(drain_side),
-      .held_sched_drain_key(drain_key),
-      .held_sched_drain_qty(drain_qty),
-      .held_sched_drain_count(drain_count),
-      .sched_held_drain_take(drain_take),
-      .held_sched_spill_valid(spill_valid),
-      .held_sched_spill_side(spill_side),
-      .held_sched_spill_key(spill_key),
-      .held_sched_spill_qty(spill_qty),
-      .held_sched_spill_count(spill_count),
-      .sched_held_spill_take(spill_take),
-      .held_sched_side_busy(held_busy),
-      .held_sched_side_stored(held_stored),
-      .held_sched_free(held_free),
-      .held_slide_ovf_pending(held_slide_ovf_pending)
-  );
-
-  // Held drains and overflow inserts and deferred changes issued in the last
-  // two cycles may still be writing, so neither a fast slide nor a context
-  // plan of their side goes ahead of them
-  logic [NumBookSides-1:0] store_take;
-  logic [NumBookSides-1:0] drain_last_q;
-
-  always_comb begin
-    store_take = '0;
-    if (drain_take) store_take[drain_side] = 1'b1;
-    if (spill_take) store_take[spill_side] = 1'b1;
-    if (defer_store_take || defer_ovf_take) store_take[defer_head_side] = 1'b1;
-    drain_recent = drain_recent_q | store_take;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_last_q   <= '0;
-      drain_recent_q <= '0;
-    end else begin
-      drain_last_q   <= store_take;
-      drain_recent_q <= drain_last_q | store_take;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Event record, S+4 to S+5
@@ -684,7 +755,11 @@ module sdw_sched
   logic              ovf_a_s5;
   logic              ovf_b_s5;
   logic              ovf_first1_s5;
-  logic        [1:0] patch_s5;
+  logic        [1:0] create_s5;
+  key_t        [1:0] create_key_s5;
+  logic        [1:0] create_s6;
+  key_t        [1:0] create_key_s6;
+  book_side_t        create_side_s6;
 
   always_comb begin
     done_next_s4 = '0;
@@ -734,61 +809,69 @@ module sdw_sched
       ovf_a_s5      <= ovf_a_s4;
       ovf_b_s5      <= ovf_b_s4;
       ovf_first1_s5 <= ovf_first1_s4;
-      patch_s5      <= patch_s4;
+      create_key_s5 <= {change1_s4.key, change0_s4.key};
+    end
+    if (valid_s5) begin
+      create_key_s6  <= create_key_s5;
+      create_side_s6 <= side_bs_s5;
+    end
+  end
+
+  // Level store changes that may create a level, kept for the slide decision
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      create_s5 <= '0;
+      create_s6 <= '0;
+    end else begin
+      create_s5 <= {
+        valid_s4 && deep1_s4 && (change1_s4.dcount == 2'b01),
+        valid_s4 && deep0_s4 && (change0_s4.dcount == 2'b01)
+      };
+      create_s6 <= valid_s5 ? create_s5 : 2'b00;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Overflow port
   // ---------------------------------------------------------------------------
-  logic        slide_ovf_valid;
-  ovf_op_t     slide_ovf_op;
-  logic        slide_ovf_ready;
+  logic        move_ovf_valid;
+  ovf_op_t     move_ovf_op;
+  logic        move_ovf_ready;
   ovf_result_t ovf_result;
-  logic        defer_ovf_valid;
-  ovf_op_t     defer_ovf_op;
 
   sdw_sched_overflow u_overflow (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .sched_overflow_event_s3 (ovf_event_s3),
-      .sched_overflow_commit_s3(event_commit_s3),
-      .sched_overflow_clear_s3 (ovf_clear_s3),
-      .sched_overflow_side_s3  (event_side_s3),
-      .sched_overflow_change_s3(ovf_change_s3),
-      .sched_overflow_second_s4(valid_s4 && ovf_b_s4),
-      .sched_overflow_side_s4  (side_bs_s4),
-      .sched_overflow_change_s4(change1_s4),
-      .move_overflow_valid     (slide_ovf_valid),
-      .move_overflow_op        (slide_ovf_op),
-      .overflow_move_ready     (slide_ovf_ready),
-      .sched_overflow_orphan   (orphan_q),
-      .defer_overflow_valid    (defer_ovf_valid),
-      .defer_overflow_op       (defer_ovf_op),
-      .overflow_defer_take     (defer_ovf_take),
-      .held_overflow_valid     (spill_valid),
-      .held_overflow_side      (spill_side),
-      .held_overflow_key       (spill_key),
-      .held_overflow_qty       (spill_qty),
-      .held_overflow_count     (spill_count),
-      .overflow_held_take      (spill_take),
-      .refill_overflow_valid   (refill_ovf_valid),
-      .refill_overflow_side    (refill_ovf_side),
-      .refill_overflow_key     (refill_ovf_key),
-      .refill_overflow_urgent  (refill_ovf_urgent),
-      .overflow_refill_grant   (refill_ovf_grant),
-      .snap_sched_ovf_valid    (snap_sched_ovf_valid),
-      .snap_sched_ovf_side     (snap_sched_ovf_side),
-      .snap_sched_ovf_key      (snap_sched_ovf_key),
-      .sched_snap_ovf_ready    (sched_snap_ovf_ready),
-      .sched_snap_ovf_valid    (sched_snap_ovf_valid),
-      .sched_snap_ovf_result   (sched_snap_ovf_result),
-      .sched_ovf_op_valid      (sched_ovf_op_valid),
-      .sched_ovf_op            (sched_ovf_op),
-      .ovf_sched_result        (ovf_sched_result),
-      .overflow_sched_owner_s2 (owner_s2),
-      .overflow_sched_levels   (ovf_levels_packed),
-      .overflow_sched_nonempty (ovf_nonempty)
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .sched_overflow_event_s3  (ovf_event_s3),
+      .sched_overflow_commit_s3 (event_commit_s3),
+      .sched_overflow_clear_s3  (ovf_clear_s3),
+      .sched_overflow_side_s3   (event_side_s3),
+      .sched_overflow_change_s3 (ovf_change_s3),
+      .sched_overflow_second_s4 (valid_s4 && ovf_b_s4),
+      .sched_overflow_side_s4   (side_bs_s4),
+      .sched_overflow_change_s4 (change1_s4),
+      .move_overflow_valid      (move_ovf_valid),
+      .move_overflow_op         (move_ovf_op),
+      .overflow_move_ready      (move_ovf_ready),
+      .refill_overflow_valid    (refill_ovf_valid),
+      .refill_overflow_side     (refill_ovf_side),
+      .refill_overflow_key      (refill_ovf_key),
+      .refill_overflow_urgent   (refill_ovf_urgent),
+      .overflow_refill_grant    (refill_ovf_grant),
+      .snap_sched_ovf_valid     (snap_sched_ovf_valid),
+      .snap_sched_ovf_side      (snap_sched_ovf_side),
+      .snap_sched_ovf_key       (snap_sched_ovf_key),
+      .sched_snap_ovf_ready     (sched_snap_ovf_ready),
+      .sched_snap_ovf_valid     (sched_snap_ovf_valid),
+      .sched_snap_ovf_result    (sched_snap_ovf_result),
+      .sched_ovf_op_valid       (sched_ovf_op_valid),
+      .sched_ovf_op             (sched_ovf_op),
+      .ovf_sched_result         (ovf_sched_result),
+      .overflow_sched_owner_s2  (owner_s2),
+      .overflow_sched_levels    (ovf_levels_packed),
+      .overflow_sched_nonempty  (ovf_nonempty),
+      .overflow_sched_best_valid(ovf_best_valid),
+      .overflow_sched_best_bound(ovf_best_bound)
   );
 
   assign ovf_result = ovf_sched_result;
@@ -809,14 +892,11 @@ module sdw_sched
   logic        [1:0] dcount0_s6;
   logic        [1:0] dcount1_s6;
   book_side_t        side_bs_s6;
-  logic              park_s6;
   event_done_t       done_fill_s6;
   logic              wrap_b_s6;
   logic              ovf_here_s6;
   logic              ovf_err_s6;
   logic              late_s5;
-  logic              park_s5;
-  logic        [1:0] patch_s6;
 
   sdw_sched_result u_result (
       .clk                       (clk),
@@ -834,8 +914,6 @@ module sdw_sched
       .sched_result_dcount0_s5   (dcount0_s5),
       .sched_result_dcount1_s5   (dcount1_s5),
       .sched_result_side_s5      (side_bs_s5),
-      .slide_result_park_s5      (park_s5),
-      .sched_result_patch_s5     (patch_s5),
       .overflow_result_owner_s2  (owner_s2),
       .ovf_sched_result          (ovf_result),
       .deep_sched_a_qty_s5       (deep_sched_a_qty_s5),
@@ -856,8 +934,6 @@ module sdw_sched
       .result_sched_dcount0_s6   (dcount0_s6),
       .result_sched_dcount1_s6   (dcount1_s6),
       .result_sched_side_s6      (side_bs_s6),
-      .result_sched_park_s6      (park_s6),
-      .result_sched_patch_s6     (patch_s6),
       .result_sched_wrap_b_s6    (wrap_b_s6),
       .result_sched_ovf_here_s6  (ovf_here_s6),
       .result_sched_ovf_err_s6   (ovf_err_s6),
@@ -871,104 +947,55 @@ module sdw_sched
                         (done_s5.ev.epoch == book_epoch_q[ev_s3.book]);
 
   // ---------------------------------------------------------------------------
-  // Record output and parking
+  // Record output
   // ---------------------------------------------------------------------------
-  logic  [NumBooks-1:0] book_hold;
-  logic  [NumBooks-1:0] book_parked;
-  logic  [NumBooks-1:0] lost_books;
-  logic  [NumBooks-1:0] held_lost_q;
-  logic                 slide_lost_valid;
-  book_t                slide_lost_book;
-  logic                 defer_lost_valid;
-  book_t                defer_lost_book;
+  // A record leaves in S+5, or in S+6 when it waits for slot B or the second
+  // overflow change. Starts are two cycles apart, so the two never meet.
+  assign sched_egress_valid_s6 = valid_s6 || (valid_s5 && !late_s5);
+  assign sched_egress_done_s6 = valid_s6 ? done_fill_s6 : done_fill_s5;
 
-  // A held write or a deferred change with no record that finds the overflow
-  // store full is lost like a spilled level. Losses of one cycle are kept per
-  // book, because a held insert and a deferred change can report in the same
-  // cycle. A slide cancelled by a clear loses nothing.
+  // ---------------------------------------------------------------------------
+  // Overflow high water over event records
+  // ---------------------------------------------------------------------------
+  // The side counts are taken in S+7, once both overflow changes of the
+  // event have returned and before any engine op of its slide, which starts
+  // no earlier than S+5 and returns no earlier than S+7
+  logic  [1:0] record_valid_q;
+  book_t [1:0] record_book_q;
+  logic  [1:0] record_clear_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_lost_q <= '0;
+      record_valid_q <= '0;
     end else begin
-      held_lost_q <= '0;
-      if (ovf_result.valid && (owner_s2 == OwnHeld) && ovf_result.full) begin
-        held_lost_q[ovf_result.book_side[BookSideW-1:1]] <= 1'b1;
-      end
-      if (defer_lost_valid) held_lost_q[defer_lost_book] <= 1'b1;
+      record_valid_q <= {record_valid_q[0], valid_s5};
     end
   end
 
-  always_comb begin
-    lost_books = held_lost_q;
-    if (slide_lost_valid && !orphan_q[book_side(slide_lost_book, SideBid)] &&
-        !orphan_q[book_side(slide_lost_book, SideAsk)]) begin
-      lost_books[slide_lost_book] = 1'b1;
+  always_ff @(posedge clk) begin
+    if (valid_s5) begin
+      record_book_q[0]  <= done_s5.ev.book;
+      record_clear_q[0] <= clear_s5;
+    end
+    if (record_valid_q[0]) begin
+      record_book_q[1]  <= record_book_q[0];
+      record_clear_q[1] <= record_clear_q[0];
     end
   end
-  localparam int unsigned ParkDepth = 16;
-  localparam int unsigned ParkIdxW = $clog2(ParkDepth);
 
-  logic                     park_valid;
-  event_done_t              park_done;
-  logic                     park_force;
-  logic        [       1:0] park_wait;
-  logic        [ParkIdxW-1:0] park_tail;
-  logic        [  ParkIdxW:0] park_free;
-  logic                     patch_valid;
-  logic        [ParkIdxW-1:0] patch_index;
-  logic                     patch_change;
-  qty_t                     patch_qty;
-  count_t                   patch_count;
-  logic                     patch_wrap;
-  logic                     patch_full;
-  logic                     clear_release;
-  book_t                    clear_release_book;
-
-  assign park_valid = valid_s6 || (valid_s5 && !late_s5);
-  assign park_done  = valid_s6 ? done_fill_s6 : done_fill_s5;
-  assign park_wait  = valid_s6 ? patch_s6 : patch_s5;
-  assign park_force = (valid_s6 ? park_s6 : park_s5) || (park_wait != '0);
-
-  // A clear drops the deferred changes of its book, and records of earlier
-  // events of the book waiting for them leave as they stand
-  assign clear_release      = (event_pass_s3 && event_clear_s3) || (valid_s4 && clear_s4);
-  assign clear_release_book = (event_pass_s3 && event_clear_s3) ? ev_s3.book : ev_s4.book;
-
-  sdw_sched_park #(
-      .Depth(ParkDepth)
-  ) u_park (
-      .clk                     (clk),
-      .rst_n                   (rst_n),
-      .sched_park_valid        (park_valid),
-      .sched_park_done         (park_done),
-      .sched_park_force        (park_force),
-      .sched_park_wait         (park_wait),
-      .sched_park_hold         (book_hold),
-      .sched_park_lost_books   (lost_books),
-      .sched_park_patch_valid  (patch_valid),
-      .sched_park_patch_index  (patch_index),
-      .sched_park_patch_change (patch_change),
-      .sched_park_patch_qty    (patch_qty),
-      .sched_park_patch_count  (patch_count),
-      .sched_park_patch_wrap   (patch_wrap),
-      .sched_park_patch_full   (patch_full),
-      .sched_park_release_valid(clear_release),
-      .sched_park_release_book (clear_release_book),
-      .park_egress_valid       (sched_egress_valid_s6),
-      .park_egress_done        (sched_egress_done_s6),
-      .park_sched_book_parked  (book_parked),
-      .park_sched_tail         (park_tail),
-      .park_sched_free         (park_free)
+  sdw_sched_ovf_level u_ovf_level (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_ovf_level_record_valid(record_valid_q[1]),
+      .sched_ovf_level_record_book (record_book_q[1]),
+      .sched_ovf_level_record_clear(record_clear_q[1]),
+      .sched_ovf_level_side_levels (ovf_levels_packed),
+      .ovf_level_regs_high_water   (sched_regs_ovf_high_water)
   );
 
   // ---------------------------------------------------------------------------
   // Level totals
   // ---------------------------------------------------------------------------
-  logic              empty_s5;
-  logic              defer_total_valid;
-  book_side_t        defer_total_side;
-  logic signed [2:0] defer_total_delta;
-
   sdw_sched_total u_total (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -1003,13 +1030,8 @@ module sdw_sched
       .sched_total_in1_s6         (in1_s6),
       .sched_total_side_s6        (side_bs_s6),
       .ovf_total_result           (ovf_result),
-      .defer_total_valid          (defer_total_valid),
-      .defer_total_side           (defer_total_side),
-      .defer_total_delta          (defer_total_delta),
       .sched_total_anchor_valid   (anchor_valid_q),
-      .sched_total_sliding        (side_sliding),
       .total_sched_levels         (total_q),
-      .total_sched_empty_s5       (empty_s5),
       .total_sched_release_s5     (release_s5),
       .total_sched_release_side_s5(release_side_s5)
   );
@@ -1017,22 +1039,22 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Stale flags and requests
   // ---------------------------------------------------------------------------
-  // Errors are raised from S+4 to S+6, and by a slide that lost a level. One
-  // found after a clear of the book belongs to the old epoch and leaves the
-  // flag alone.
-  logic  raise_ladder_s4;
-  logic  raise_a_s5;
-  logic  raise_b_s6;
-  logic  raise_defer;
-  book_t raise_defer_book;
+  // Errors are raised from S+4 to S+6, and by a slide that lost a level. A
+  // slide's book is stopped, so a clear behind its trigger has not passed
+  // and the scheduler's epoch of the book is still the trigger's.
+  logic                raise_ladder_s4;
+  logic                raise_a_s5;
+  logic                raise_b_s6;
+  logic [NumBooks-1:0] lost_books;
 
   assign raise_ladder_s4 = valid_s4 && wrap_ladder_s4;
   assign raise_a_s5      = valid_s5 && (wrap_a_s5 || ovf_err_s5);
   assign raise_b_s6      = wrap_b_s6 || ovf_err_s6;
-  // The book of a deferred change cannot be cleared until it is applied, so
-  // its error belongs to the current epoch
-  assign raise_defer      = patch_valid && (patch_wrap || patch_full);
-  assign raise_defer_book = defer_total_side[BookSideW-1:1];
+
+  always_comb begin
+    lost_books = '0;
+    if (move_lost_valid) lost_books[move_lost_book] = 1'b1;
+  end
 
   sdw_sched_stale u_stale (
       .clk                    (clk),
@@ -1047,8 +1069,6 @@ module sdw_sched
       .sched_stale_book_s6    (book_s6),
       .sched_stale_epoch_s6   (epoch_s6),
       .sched_stale_lost_books (lost_books),
-      .sched_stale_defer_valid(raise_defer),
-      .sched_stale_defer_book (raise_defer_book),
       .sched_stale_clear_valid(event_pass_s3 && event_clear_s3),
       .sched_stale_clear_book (ev_s3.book),
       .sched_stale_clear_epoch(ev_s3.epoch),
@@ -1058,374 +1078,189 @@ module sdw_sched
   );
 
   // ---------------------------------------------------------------------------
-  // Slides
+  // Slide decision
   // ---------------------------------------------------------------------------
-  logic       [             6:0] start_history_q;
-  logic       [    NumBooks-1:0] book_storing;
-  logic       [NumBookSides-1:0] side_unplaced;
-  logic                          slide_find_valid;
-  logic       [      MoverW-1:0] slide_find_mover;
-  book_side_t                    slide_find_side;
-  key_t                          slide_find_key;
-  key_t                          slide_find_anchor;
-  logic                          slide_find_first;
-  book_side_t                    slide_read_side;
-  key_t                          slide_read_key;
-  logic                          slide_slow_s6;
-  book_side_t                    slide_side_s6;
-  logic                          slide_fast_s6;
-  logic       [NumBookSides-1:0] move_pending;
-  logic                          move_switch_valid;
-  logic                          move_clear_valid;
-  book_side_t                    move_switch_side;
-  key_t                          move_switch_key;
+  localparam int unsigned NumFlight = 6;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      start_history_q <= '0;
-    end else begin
-      start_history_q <= {start_history_q[5:0], ingress_sched_start_s0};
-    end
-  end
+  logic       [NumFlight-1:0] flight_valid;
+  book_side_t [NumFlight-1:0] flight_side;
+  key_t       [NumFlight-1:0] flight_key;
 
-  // A side whose slide a clear cancelled gives the slide unit no passes and
-  // keeps its anchor there, so the cancelled plan stays what the engine runs
-  // to and no event placed after the clear starts a slide against it
-  ladder_result_t slide_result_s4;
+  assign flight_valid = {
+    create_s6,
+    valid_s5 ? create_s5 : 2'b00,
+    valid_s4 && deep1_s4 && (change1_s4.dcount == 2'b01),
+    valid_s4 && deep0_s4 && (change0_s4.dcount == 2'b01)
+  };
+  assign flight_side = {
+    create_side_s6, create_side_s6, side_bs_s5, side_bs_s5, side_bs_s4, side_bs_s4
+  };
+  assign flight_key = {create_key_s6, create_key_s5, change1_s4.key, change0_s4.key};
 
-  always_comb begin
-    slide_result_s4 = result_s4;
-    if ((result_s4.kind != LadClear) && orphan_q[book_side(result_s4.book, result_s4.side)]) begin
-      slide_result_s4.valid = 1'b0;
-    end
-  end
+  logic       move_start_valid;
+  book_side_t move_start_side;
+  key_t       move_start_anchor;
+  key_t       move_start_target;
+  logic       move_start_write_valid;
+  key_t       move_start_write_key;
+  qty_t       move_start_write_qty;
+  count_t     move_start_write_count;
 
-  sdw_sched_slide u_slide (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .ladder_slide_result_s4    (slide_result_s4),
-      .sched_slide_event_valid_s4(valid_s4 && commit_s4 && !clear_s4 && !orphan_q[side_bs_s4]),
-      .sched_slide_event_side_s4 (side_bs_s4),
-      .sched_slide_change0_s4    (change0_s4),
-      .sched_slide_change1_s4    (change1_s4),
-      .sched_slide_loc0_s4       (loc0_s4),
-      .sched_slide_loc1_s4       (loc1_s4),
-      .sched_slide_anchor_valid  (anchor_valid_q | orphan_q),
-      .sched_slide_anchor_key    (anchor_key_q),
-      .deep_slide_summary        (deep_sched_summary),
-      .sched_slide_ovf_empty     (~ovf_nonempty),
-      .sched_slide_ovf_occupancy (ovf_sched_occupancy),
-      .sched_slide_ovf_levels    (ovf_levels_packed),
-      .sched_slide_level_total   (total_q),
-      .sched_slide_drain_recent  (drain_recent),
-      .sched_slide_book_active   (book_storing),
-      .held_slide_ovf_pending    (held_slide_ovf_pending),
-      .slide_sched_park_s5       (park_s5),
-      .slide_sched_book_hold     (book_hold),
-      .slide_sched_switch_valid  (switch_valid),
-      .slide_sched_switch_side   (switch_side),
-      .slide_sched_switch_key    (switch_key),
-      .slide_move_slow_s6        (slide_slow_s6),
-      .slide_move_side_s6        (slide_side_s6),
-      .slide_move_fast_s6        (slide_fast_s6),
-      .slide_move_plan_key       (slide_plan_key),
-      .slide_move_plan_void      (slide_plan_void),
-      .move_slide_pending        (move_pending),
-      .move_slide_busy           (move_busy),
-      .move_slide_side_moving    (side_moving),
-      .move_slide_switch_valid   (move_switch_valid),
-      .move_slide_switch_side    (move_switch_side),
-      .move_slide_switch_key     (move_switch_key),
-      .slide_sched_side_busy     (slide_busy),
-      .slide_regs_slide          (sched_regs_slide),
-      .slide_regs_slide_side     (sched_regs_slide_side)
+  sdw_sched_slide #(
+      .NumFlight(NumFlight)
+  ) u_slide (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .ladder_slide_result_s4      (result_s4),
+      .sched_slide_event_valid_s4  (valid_s4 && commit_s4 && !clear_s4),
+      .sched_slide_change0_s4      (change0_s4),
+      .sched_slide_change1_s4      (change1_s4),
+      .sched_slide_loc0_s4         (loc0_s4),
+      .sched_slide_loc1_s4         (loc1_s4),
+      .sched_slide_flight_valid    (flight_valid),
+      .sched_slide_flight_side     (flight_side),
+      .sched_slide_flight_key      (flight_key),
+      .anchor_slide_valid          (anchor_valid_q),
+      .anchor_slide_key            (anchor_key_q),
+      .anchor_slide_guard_low      (guard_low_q),
+      .anchor_slide_guard_high     (guard_high_q),
+      .deep_slide_summary          (deep_sched_summary),
+      .overflow_slide_best_valid   (ovf_best_valid),
+      .overflow_slide_best_bound   (ovf_best_bound),
+      .slide_sched_switch_valid    (switch_valid),
+      .slide_sched_switch_side     (switch_side),
+      .slide_sched_switch_key      (switch_key),
+      .slide_sched_switch_low      (switch_low),
+      .slide_sched_switch_high     (switch_high),
+      .sched_move_start_valid      (move_start_valid),
+      .sched_move_start_side       (move_start_side),
+      .sched_move_start_anchor     (move_start_anchor),
+      .sched_move_start_target     (move_start_target),
+      .sched_move_start_write_valid(move_start_write_valid),
+      .sched_move_start_write_key  (move_start_write_key),
+      .sched_move_start_write_qty  (move_start_write_qty),
+      .sched_move_start_write_count(move_start_write_count),
+      .move_sched_start_ready      (move_start_ready),
+      .move_sched_done_valid       (move_done_valid),
+      .move_sched_done_side        (move_done_side),
+      .slide_sched_book_stop       (book_stop),
+      .slide_sched_side_pending    (side_pending),
+      .slide_sched_side_running    (side_moving),
+      .slide_sched_target          (slide_target),
+      .slide_regs_slide            (sched_regs_slide),
+      .slide_regs_slide_side       (sched_regs_slide_side)
   );
 
-  sdw_sched_move #(
-      .NumMovers(NumMovers),
-      .MoverW   (MoverW)
-  ) u_move (
-      .clk                        (clk),
-      .rst_n                      (rst_n),
-      .sched_move_phase_odd       (phase_odd_q),
-      .slide_move_slow_s6         (slide_slow_s6),
-      .slide_move_side_s6         (slide_side_s6),
-      .slide_move_fast_s6         (slide_fast_s6),
-      .slide_move_plan_key        (slide_plan_key),
-      .slide_move_plan_void       (slide_plan_void),
-      .sched_move_anchor_valid    (anchor_valid_q),
-      .sched_move_anchor_key      (anchor_key_q),
-      .sched_move_side_unplaced   (side_unplaced),
-      .sched_move_drain_recent    (drain_recent),
-      .sched_move_ovf_occupancy   (ovf_sched_occupancy),
-      .move_slide_pending         (move_pending),
-      .move_slide_busy            (move_busy),
-      .move_slide_switch_valid    (move_switch_valid),
-      .move_slide_switch_side     (move_switch_side),
-      .move_slide_switch_key      (move_switch_key),
-      .move_sched_refill_pause    (refill_pause),
-      .move_sched_side_moving     (side_moving),
-      .move_sched_kill_valid      (refill_kill_valid),
-      .move_sched_kill_side       (refill_kill_side),
-      .move_sched_find_valid      (slide_find_valid),
-      .move_sched_find_mover      (slide_find_mover),
-      .move_sched_find_side       (slide_find_side),
-      .move_sched_find_key        (slide_find_key),
-      .move_sched_find_anchor     (slide_find_anchor),
-      .move_sched_find_first      (slide_find_first),
-      .sched_move_find_valid      (slide_found_valid),
-      .sched_move_find_mover      (deep_sched_find_tag_f3[MoverW:1]),
-      .sched_move_find_num        (deep_sched_find_num_f3),
-      .sched_move_find_exhausted  (deep_sched_find_exhausted_f3),
-      .sched_move_find_keys       (deep_sched_find_keys_f3),
-      .move_sched_read_valid      (slide_read_valid),
-      .move_sched_read_side       (slide_read_side),
-      .move_sched_read_key        (slide_read_key),
-      .sched_move_read_ready      (deep_sched_read_grant),
-      .sched_move_read_yield      (refill_read_urgent),
-      .sched_move_read_valid_r1   (slide_read_r1 && deep_sched_read_valid_r1),
-      .sched_move_read_qty_r1     (deep_sched_read_qty_r1),
-      .sched_move_read_count_r1   (deep_sched_read_count_r1),
-      .move_sched_ovf_valid       (slide_ovf_valid),
-      .move_sched_ovf_op          (slide_ovf_op),
-      .sched_move_ovf_ready       (slide_ovf_ready),
-      .sched_move_ovf_result_valid(ovf_result.valid && (owner_s2 == OwnSlide)),
-      .sched_move_ovf_result      (ovf_result),
-      .move_sched_write_valid     (slide_write_valid),
-      .move_sched_write_side      (slide_write_side),
-      .move_sched_write_key       (slide_write_key),
-      .move_sched_write_qty       (slide_write_qty),
-      .move_sched_write_count     (slide_write_count),
-      .sched_move_write_ready     (slide_write_take),
-      .move_deep_clear_valid      (move_clear_valid),
-      .move_deep_clear_side       (sched_deep_clear_side),
-      .move_deep_clear_mask       (sched_deep_clear_mask),
-      .move_sched_lost_valid      (slide_lost_valid),
-      .move_sched_lost_book       (slide_lost_book)
+  // ---------------------------------------------------------------------------
+  // Slide engine
+  // ---------------------------------------------------------------------------
+  book_side_t slide_read_side;
+  key_t       slide_read_key;
+
+  sdw_sched_move u_move (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .sched_move_phase_odd        (phase_odd_q),
+      .sched_move_start_valid      (move_start_valid),
+      .sched_move_start_side       (move_start_side),
+      .sched_move_start_anchor     (move_start_anchor),
+      .sched_move_start_target     (move_start_target),
+      .sched_move_start_write_valid(move_start_write_valid),
+      .sched_move_start_write_key  (move_start_write_key),
+      .sched_move_start_write_qty  (move_start_write_qty),
+      .sched_move_start_write_count(move_start_write_count),
+      .move_sched_start_ready      (move_start_ready),
+      .move_sched_done_valid       (move_done_valid),
+      .move_sched_done_side        (move_done_side),
+      .move_sched_done_key         (move_done_key),
+      .move_sched_lost_valid       (move_lost_valid),
+      .move_sched_lost_book        (move_lost_book),
+      .move_sched_side_busy        (move_side_busy),
+      .move_sched_kill_valid       (move_kill_valid),
+      .move_sched_kill_side        (move_kill_side),
+      .move_sched_find_hold        (refill_pause),
+      .deep_move_summary           (deep_sched_summary),
+      .move_deep_leaf_valid        (sched_deep_leaf_valid),
+      .move_deep_leaf_side         (sched_deep_leaf_side),
+      .move_deep_leaf_word         (sched_deep_leaf_word),
+      .deep_move_leaf_bits_r1      (deep_sched_leaf_bits_r1),
+      .move_sched_read_valid       (slide_read_valid),
+      .move_sched_read_side        (slide_read_side),
+      .move_sched_read_key         (slide_read_key),
+      .sched_move_read_ready       (deep_sched_read_grant),
+      .sched_move_read_yield       (refill_read_urgent),
+      .sched_move_read_valid_r1    (slide_read_r1 && deep_sched_read_valid_r1),
+      .sched_move_read_qty_r1      (deep_sched_read_qty_r1),
+      .sched_move_read_count_r1    (deep_sched_read_count_r1),
+      .move_sched_ovf_valid        (move_ovf_valid),
+      .move_sched_ovf_op           (move_ovf_op),
+      .sched_move_ovf_ready        (move_ovf_ready),
+      .sched_move_ovf_result_valid (ovf_result.valid && (owner_s2 == OwnSlide)),
+      .sched_move_ovf_result       (ovf_result),
+      .move_sched_write_valid      (move_write_valid),
+      .move_sched_write_side       (move_write_side),
+      .move_sched_write_key        (move_write_key),
+      .move_sched_write_qty        (move_write_qty),
+      .move_sched_write_count      (move_write_count),
+      .sched_move_write_ready      (move_write_take),
+      .move_deep_clear_valid       (sched_deep_clear_valid),
+      .move_deep_clear_side        (sched_deep_clear_side),
+      .move_deep_clear_mask        (sched_deep_clear_mask)
   );
 
-  // A held or deferred change leaves the stores behind the ladder, so the
-  // refills of its side in flight are killed, and new ones wait for the held
-  // and deferred writes. The engine's kill goes first and a lagging one
-  // waits a cycle in a register.
-  logic       lag_now;
-  logic       lag_q;
-  book_side_t lag_side_q;
+  // Events between S+3 and S+6, read by the overflow checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] pass_history;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign lag_now = valid_s4 && ((held0_s4 || held1_s4) || (defer_s4 != '0));
+  assign pass_history = {replay_valid_q || ordtab_sched_valid_s3, valid_s4, valid_s5, valid_s6};
 
-  logic lag_wait;
-
-  assign lag_wait = lag_now && (refill_kill_valid || lag_q);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lag_q      <= 1'b0;
-      lag_side_q <= '0;
-    end else begin
-      lag_q <= lag_wait || (lag_q && refill_kill_valid);
-      if (lag_wait) lag_side_q <= side_bs_s4;
-    end
-  end
-
-  always_comb begin
-    kill_valid = refill_kill_valid || lag_now || lag_q;
-    kill_side  = refill_kill_side;
-    if (!refill_kill_valid) kill_side = lag_q ? lag_side_q : side_bs_s4;
-  end
-
-  // Held writes of a side wait while a context moves its levels, and other
-  // sides keep draining. Before the context plans they land against the old
-  // anchor, which is safe because a live level that the plan would leave
-  // better than the window is the touch and replaces the plan first. None is
-  // taken in the cycle the side's anchor switches, because it was placed
-  // against the anchor before the switch.
-  assign held_side_enable = ~side_moving & ~switch_now;
-
-  // The anchor register takes the engine's switch one cycle after the engine
-  // ends, and a search against the old anchor would miss the levels that the
-  // slide has just restored, so the side searches again one cycle later.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      side_moving_q <= '0;
-    end else begin
-      side_moving_q <= side_moving;
-    end
-  end
-  // The engine's summary clears of a side whose book was cleared are dropped
-  assign sched_deep_clear_valid = move_clear_valid && !orphan_q[sched_deep_clear_side];
-
-  assign sched_snap_side_busy = slide_busy | held_busy | defer_side_busy;
+  // Snapshot steps of a side wait while its slide is pending or running
+  assign sched_snap_side_busy = side_pending | side_moving;
+  assign sched_snap_anchor_valid = anchor_valid_q;
+  assign sched_snap_anchor_key = anchor_key_q;
 
   // ---------------------------------------------------------------------------
   // Ingress blocks
   // ---------------------------------------------------------------------------
-  logic [    NumBooks-1:0] defer_book_busy;
-  logic [      ParkIdxW:0] defer_free;
-  logic [    NumBooks-1:0] book_defer_wait;
-  logic [NumBookSides-1:0] risk_any;
-  logic                    risk_held;
+  // Every book is blocked while the wait buffer could be filled by events
+  // already on their way to S+3: the block is read a cycle late, and at most
+  // three pushes follow before it takes effect. A book is also blocked while
+  // its ladder runs low and its side holds more levels, so that the events in
+  // flight still find a level once the refill has caught up.
+  localparam int unsigned LadderLow = 4;
 
-  sdw_sched_block #(
-      .HeldFreeW(HeldFreeW),
-      .ParkIdxW (ParkIdxW)
-  ) u_block (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .ladder_block_result_s4   (result_s4),
-      .sched_block_clear_s3     (event_pass_s3 && event_clear_s3),
-      .sched_block_clear_book_s3(ev_s3.book),
-      .slide_block_plan_void    (slide_plan_void),
-      .slide_block_plan_key     (slide_plan_key),
-      .move_block_busy          (move_busy),
-      .move_block_side_moving   (side_moving),
-      .sched_block_sliding      (side_sliding),
-      .sched_block_orphan       (orphan_q),
-      .anchor_block_release_wait(release_wait_q),
-      .anchor_block_valid       (anchor_valid_q),
-      .anchor_block_key         (anchor_key_q),
-      .ovf_block_occupancy      (ovf_sched_occupancy),
-      .overflow_block_levels    (ovf_levels_packed),
-      .total_block_levels       (total_q),
-      .ladder_block_status      (ladder_sched_status),
-      .held_block_free          (held_free),
-      .defer_block_free         (defer_free),
-      .park_block_free          (park_free),
-      .defer_block_book_busy    (defer_book_busy),
-      .defer_block_book_wait    (book_defer_wait),
-      .park_block_book_parked   (book_parked),
-      .block_sched_risk_any     (risk_any),
-      .block_sched_risk_held    (risk_held),
-      .sched_ingress_block      (sched_ingress_block)
-  );
+  logic                    wait_block;
+  logic [NumBookSides-1:0] side_low;
+  logic [    NumBooks-1:0] ladder_low;
 
-  // ---------------------------------------------------------------------------
-  // Events placed against a sliding side
-  // ---------------------------------------------------------------------------
-  sdw_sched_placed u_placed (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .sched_placed_valid_s3  (event_pass_s3),
-      .sched_placed_clear_s3  (event_clear_s3),
-      .sched_placed_book_s3   (ev_s3.book),
-      .sched_placed_side_s3   (ordtab_sched_event_s3.side),
-      .slide_placed_slow_s6   (slide_slow_s6),
-      .slide_placed_side_s6   (slide_side_s6),
-      .slide_placed_busy      (slide_busy),
-      .move_placed_busy       (move_busy),
-      .move_placed_side_moving(side_moving),
-      .defer_placed_side_busy (defer_side_busy),
-      .block_placed_risk_any  (risk_any),
-      .block_placed_risk_held (risk_held),
-      .placed_sched_unplaced  (side_unplaced),
-      .placed_sched_orphan    (orphan_q)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Deferred changes
-  // ---------------------------------------------------------------------------
-  logic [NumBookSides-1:0] defer_side_free;
-
-  // A side applies its deferred changes whenever no context moves its levels
-  // and its anchor is settled, each after any held write of its key. A
-  // context waiting to plan waits for them, so its engine moves the levels
-  // with every earlier change applied.
-  logic [NumBookSides-1:0] defer_wait;
+  assign wait_block = wait_free <= WaitFreeW'(WaitMargin);
 
   always_comb begin
-    switch_now = '0;
-    if (switch_valid) switch_now[switch_side] = 1'b1;
-    defer_wait = move_busy & ~side_moving & defer_side_busy;
+    for (int s = 0; s < NumBookSides; s++) begin
+      side_low[s] = !ladder_sched_status[s].horizon_inf &&
+                    (ladder_sched_status[s].count < ladder_count_t'(LadderLow)) &&
+                    (total_q[s] > level_total_t'(ladder_sched_status[s].count));
+    end
     for (int b = 0; b < NumBooks; b++) begin
-      book_defer_wait[b] = defer_wait[book_side(book_t'(b), SideBid)] ||
-                           defer_wait[book_side(book_t'(b), SideAsk)];
+      ladder_low[b] = side_low[book_side(book_t'(b), SideBid)] ||
+          side_low[book_side(book_t'(b), SideAsk)];
     end
   end
 
-  assign defer_side_free = ~side_moving & ~side_moving_q & ~switch_now & ~anchor_moved_q &
-                           ~orphan_q;
-
-  sdw_sched_defer #(
-      .Entries (16),
-      .ParkIdxW(ParkIdxW)
-  ) u_defer (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .sched_defer_push_valid      (defer_s4),
-      .sched_defer_push_patch      (patch_s4),
-      .sched_defer_push_side       (side_bs_s4),
-      .sched_defer_push_change     ({change1_s4, change0_s4}),
-      .sched_defer_probe_side      (event_side_s3),
-      .sched_defer_probe_key       ({ordtab_sched_event_s3.change1.key,
-                                      ordtab_sched_event_s3.change0.key}),
-      .defer_sched_probe_hit       (defer_hit_s3),
-      .sched_defer_park_valid      (park_valid && (park_wait != '0)),
-      .sched_defer_park_index      (park_tail),
-      .sched_defer_clear_valid     (event_pass_s3 && event_clear_s3),
-      .sched_defer_clear_book      (ev_s3.book),
-      .sched_defer_side_free       (defer_side_free),
-      .defer_sched_head_side       (defer_head_side),
-      .defer_sched_head_key        (defer_head_key),
-      .sched_defer_head_held       (defer_head_held),
-      .sched_defer_anchor_valid    (anchor_valid_q),
-      .sched_defer_anchor_key      (anchor_key_q),
-      .defer_sched_store_valid     (defer_store_valid),
-      .defer_sched_store_side      (defer_store_side),
-      .defer_sched_store_change    (defer_store_change),
-      .sched_defer_store_take      (defer_store_take),
-      .sched_defer_store_qty_s6    (deep_sched_b_qty_s6),
-      .sched_defer_store_count_s6  (deep_sched_b_count_s6),
-      .sched_defer_store_wrap_s6   (deep_sched_b_wrap_s6),
-      .defer_sched_ovf_valid       (defer_ovf_valid),
-      .defer_sched_ovf_op          (defer_ovf_op),
-      .sched_defer_ovf_take        (defer_ovf_take),
-      .sched_defer_ovf_result_valid(ovf_result.valid && (owner_s2 == OwnDefer)),
-      .sched_defer_ovf_result      (ovf_result),
-      .defer_park_patch_valid      (patch_valid),
-      .defer_park_patch_index      (patch_index),
-      .defer_park_patch_change     (patch_change),
-      .defer_park_patch_qty        (patch_qty),
-      .defer_park_patch_count      (patch_count),
-      .defer_park_patch_wrap       (patch_wrap),
-      .defer_park_patch_full       (patch_full),
-      .defer_sched_total_valid     (defer_total_valid),
-      .defer_sched_total_side      (defer_total_side),
-      .defer_sched_total_delta     (defer_total_delta),
-      .defer_sched_lost_valid      (defer_lost_valid),
-      .defer_sched_lost_book       (defer_lost_book),
-      .defer_sched_side_busy       (defer_side_busy),
-      .defer_sched_book_busy       (defer_book_busy),
-      .defer_sched_free            (defer_free)
-  );
-
-  assign sched_snap_anchor_valid = anchor_valid_q;
-  assign sched_snap_anchor_key   = anchor_key_q;
-
-  // Books with an event whose store or overflow write is still to land, from
-  // S to S+6
-  localparam int unsigned StoreHistory = 6;
-
-  book_t [6:0] start_book_q;
-
-  always_ff @(posedge clk) begin
-    if (ingress_sched_start_s0) start_book_q[0] <= ingress_sched_book_s0;
-    for (int k = 1; k < 7; k++) begin
-      if (start_history_q[k-1]) start_book_q[k] <= start_book_q[k-1];
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < NumBooks; b++) begin
-      book_storing[b] = ingress_sched_start_s0 && (ingress_sched_book_s0 == book_t'(b));
-      for (int k = 0; k < StoreHistory; k++) begin
-        if (start_history_q[k] && (start_book_q[k] == book_t'(b))) book_storing[b] = 1'b1;
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_ingress_block <= '0;
+    end else begin
+      sched_ingress_block <= ladder_low | {NumBooks{wait_block}};
     end
   end
 
   // ---------------------------------------------------------------------------
   // Find-next and level read ports
   // ---------------------------------------------------------------------------
+  localparam int unsigned MoverW = 2;
+
   sdw_sched_search #(
       .CtxW    (CtxW),
       .FindTagW(FindTagW),
@@ -1439,13 +1274,13 @@ module sdw_sched
       .refill_search_find_side     (refill_find_side),
       .refill_search_find_key      (refill_find_key),
       .refill_search_find_anchor   (refill_find_anchor),
-      .move_search_find_valid      (slide_find_valid),
-      .move_search_find_mover      (slide_find_mover),
-      .move_search_find_side       (slide_find_side),
-      .move_search_find_key        (slide_find_key),
-      .move_search_find_anchor     (slide_find_anchor),
-      .move_search_find_first      (slide_find_first),
-      .snap_sched_find_valid       (snap_sched_find_valid),
+      .move_search_find_valid      (1'b0),
+      .move_search_find_mover      ('0),
+      .move_search_find_side       ('0),
+      .move_search_find_key        ('0),
+      .move_search_find_anchor     ('0),
+      .move_search_find_first      (1'b0),
+      .snap_sched_find_valid       (snap_sched_find_valid && !refill_pause),
       .snap_sched_find_side        (snap_sched_find_side),
       .snap_sched_find_key         (snap_sched_find_key),
       .sched_snap_find_ready       (sched_snap_find_ready),
@@ -1496,14 +1331,12 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Anchors
   // ---------------------------------------------------------------------------
-  assign side_sliding = slide_busy | move_busy;
-
   sdw_sched_anchor u_anchor (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .ordtab_anchor_sel_valid_s2  (ordtab_sched_sel_valid_s2),
-      .ordtab_anchor_sel_book_s2   (ordtab_sched_sel_book_s2),
-      .sched_anchor_sel_side_s3    (ordtab_sched_event_s3.side),
+      .sched_anchor_sel_valid_s2   (sel_valid_s2),
+      .sched_anchor_sel_book_s2    (sel_book_s2),
+      .sched_anchor_sel_side_s3    (event_s3.side),
       .sched_anchor_side_s3        (event_side_s3),
       .anchor_sched_valid_s3       (anchor_valid_s3),
       .anchor_sched_key_s3         (anchor_s3),
@@ -1515,21 +1348,18 @@ module sdw_sched
       .ladder_anchor_result_s4     (result_s4),
       .sched_anchor_release_s5     (release_s5),
       .sched_anchor_release_side_s5(release_side_s5),
-      .sched_anchor_empty_s5       (empty_s5),
-      .sched_anchor_side_s5        (side_bs_s5),
       .slide_anchor_switch_valid   (switch_valid),
       .slide_anchor_switch_side    (switch_side),
       .slide_anchor_switch_key     (switch_key),
-      .sched_anchor_orphan         (orphan_q),
-      .sched_anchor_sliding        (side_sliding),
-      .defer_anchor_side_busy      (defer_side_busy),
-      .held_anchor_side_busy       (held_busy),
-      .total_anchor_levels         (total_q),
-      .ladder_anchor_status        (ladder_sched_status),
+      .slide_anchor_switch_low     (switch_low),
+      .slide_anchor_switch_high    (switch_high),
+      .move_anchor_done_valid      (move_done_valid),
+      .move_anchor_done_side       (move_done_side),
+      .move_anchor_done_key        (move_done_key),
       .anchor_sched_valid          (anchor_valid_q),
       .anchor_sched_key            (anchor_key_q),
-      .anchor_sched_moved          (anchor_moved_q),
-      .anchor_sched_release_wait   (release_wait_q)
+      .anchor_sched_guard_low      (guard_low_q),
+      .anchor_sched_guard_high     (guard_high_q)
   );
 
 endmodule

@@ -23,40 +23,32 @@ module sdw_sched_overflow
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Requests in free cycles
-    input  logic                           move_overflow_valid,
-    input  ovf_op_t                        move_overflow_op,
-    output logic                           overflow_move_ready,
-    input  logic        [NumBookSides-1:0] sched_overflow_orphan,
-    input  logic                           defer_overflow_valid,
-    input  ovf_op_t                        defer_overflow_op,
-    output logic                           overflow_defer_take,
-    input  logic                           held_overflow_valid,
-    input  book_side_t                     held_overflow_side,
-    input  key_t                           held_overflow_key,
-    input  qty_t                           held_overflow_qty,
-    input  count_t                         held_overflow_count,
-    output logic                           overflow_held_take,
-    input  logic                           refill_overflow_valid,
-    input  book_side_t                     refill_overflow_side,
-    input  key_t                           refill_overflow_key,
-    input  logic                           refill_overflow_urgent,
-    output logic                           overflow_refill_grant,
-    input  logic                           snap_sched_ovf_valid,
-    input  book_side_t                     snap_sched_ovf_side,
-    input  key_t                           snap_sched_ovf_key,
-    output logic                           sched_snap_ovf_ready,
-    output logic                           sched_snap_ovf_valid,
-    output ovf_result_t                    sched_snap_ovf_result,
+    input  logic        move_overflow_valid,
+    input  ovf_op_t     move_overflow_op,
+    output logic        overflow_move_ready,
+    input  logic        refill_overflow_valid,
+    input  book_side_t  refill_overflow_side,
+    input  key_t        refill_overflow_key,
+    input  logic        refill_overflow_urgent,
+    output logic        overflow_refill_grant,
+    input  logic        snap_sched_ovf_valid,
+    input  book_side_t  snap_sched_ovf_side,
+    input  key_t        snap_sched_ovf_key,
+    output logic        sched_snap_ovf_ready,
+    output logic        sched_snap_ovf_valid,
+    output ovf_result_t sched_snap_ovf_result,
 
     // Overflow store
     output logic        sched_ovf_op_valid,
     output ovf_op_t     sched_ovf_op,
     input  ovf_result_t ovf_sched_result,
 
-    // Owners and levels per side
+    // Owners, levels and best key bound per side
     output ovf_owner_e                               overflow_sched_owner_s2,
     output logic       [NumBookSides-1:0][OvfIdxW:0] overflow_sched_levels,
-    output logic       [NumBookSides-1:0]            overflow_sched_nonempty
+    output logic       [NumBookSides-1:0]            overflow_sched_nonempty,
+    output logic       [NumBookSides-1:0]            overflow_sched_best_valid,
+    output key_t       [NumBookSides-1:0]            overflow_sched_best_bound
 );
 
   ovf_owner_e             owner_s0;
@@ -99,25 +91,6 @@ module sdw_sched_overflow
       sched_ovf_op_valid  = 1'b1;
       overflow_move_ready = 1'b1;
       owner_s0            = OwnSlide;
-      // A slide cancelled by a clear takes from an empty range instead, so
-      // the engine still gets its result and the store is left alone
-      if (sched_overflow_orphan[move_overflow_op.book_side]) begin
-        sched_ovf_op.kind  = OvfTake;
-        sched_ovf_op.limit = move_overflow_op.key;
-      end
-    end else if (defer_overflow_valid && !refill_overflow_urgent) begin
-      sched_ovf_op_valid = 1'b1;
-      sched_ovf_op       = defer_overflow_op;
-      owner_s0           = OwnDefer;
-    end else if (held_overflow_valid && !refill_overflow_urgent) begin
-      sched_ovf_op_valid     = 1'b1;
-      sched_ovf_op           = '0;
-      sched_ovf_op.kind      = OvfInsert;
-      sched_ovf_op.book_side = held_overflow_side;
-      sched_ovf_op.key       = held_overflow_key;
-      sched_ovf_op.qty       = held_overflow_qty;
-      sched_ovf_op.count     = held_overflow_count;
-      owner_s0               = OwnHeld;
     end else if (refill_overflow_valid) begin
       sched_ovf_op_valid     = 1'b1;
       sched_ovf_op           = '0;
@@ -139,8 +112,6 @@ module sdw_sched_overflow
 
   assign sched_snap_ovf_ready  = snap_sched_ovf_valid && (owner_s0 == OwnSnap);
   assign overflow_refill_grant = owner_s0 == OwnRefill;
-  assign overflow_held_take    = owner_s0 == OwnHeld;
-  assign overflow_defer_take   = owner_s0 == OwnDefer;
   assign sched_snap_ovf_valid  = ovf_sched_result.valid && (owner_s2 == OwnSnap);
   assign sched_snap_ovf_result = ovf_sched_result;
 
@@ -187,5 +158,90 @@ module sdw_sched_overflow
       overflow_sched_levels[s]   = ovf_levels_q[s];
     end
   end
+
+  // ---------------------------------------------------------------------------
+  // Best overflow key bound
+  // ---------------------------------------------------------------------------
+  // The bound is lowered when an op that can create a level is issued, so it
+  // is never above the side's best key. A refill search issued below the
+  // bound returns the side's first levels and reloads it, unless a creating
+  // op of the side was issued while the search was in flight.
+  logic                          issue_create;
+  logic                          issue_find;
+  logic       [             1:0] find_flight_q;
+  book_side_t [             1:0] find_side_q;
+  logic       [NumBookSides-1:0] create_recent_q;
+  logic       [NumBookSides-1:0] create_older_q;
+  logic       [NumBookSides-1:0] best_valid_q;
+  key_t       [NumBookSides-1:0] best_key_q;
+  logic                          reload;
+  book_side_t                    reload_side;
+
+  assign issue_create = sched_ovf_op_valid &&
+                        ((sched_ovf_op.kind == OvfInsert) ||
+                         ((sched_ovf_op.kind == OvfUpdate) && (sched_ovf_op.dcount == 2'b01)));
+  assign issue_find = (owner_s0 == OwnRefill) && (!best_valid_q[refill_overflow_side] || ($signed(
+      refill_overflow_key
+  ) < $signed(
+      best_key_q[refill_overflow_side]
+  )));
+  assign reload_side = find_side_q[1];
+  assign reload = find_flight_q[1] && ovf_sched_result.valid && (owner_s2 == OwnRefill) &&
+                  !create_recent_q[reload_side] && !create_older_q[reload_side];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      find_flight_q   <= '0;
+      create_recent_q <= '0;
+      create_older_q  <= '0;
+    end else begin
+      find_flight_q   <= {find_flight_q[0], issue_find};
+      create_older_q  <= create_recent_q;
+      create_recent_q <= '0;
+      if (issue_create) create_recent_q[sched_ovf_op.book_side] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_find) find_side_q[0] <= refill_overflow_side;
+    if (find_flight_q[0]) find_side_q[1] <= find_side_q[0];
+  end
+
+  logic [NumBookSides-1:0] best_valid_d;
+  key_t [NumBookSides-1:0] best_key_d;
+
+  always_comb begin
+    best_valid_d = best_valid_q;
+    best_key_d   = best_key_q;
+    if (reload) begin
+      best_valid_d[reload_side] = ovf_sched_result.num_levels != '0;
+      best_key_d[reload_side]   = ovf_sched_result.level0.key;
+    end
+    if (issue_create && (!best_valid_d[sched_ovf_op.book_side] || ($signed(
+            sched_ovf_op.key
+        ) < $signed(
+            best_key_d[sched_ovf_op.book_side]
+        )))) begin
+      best_valid_d[sched_ovf_op.book_side] = 1'b1;
+      best_key_d[sched_ovf_op.book_side]   = sched_ovf_op.key;
+    end
+    if (sched_ovf_op_valid && (sched_ovf_op.kind == OvfClear)) begin
+      best_valid_d[{sched_ovf_op.book_side[BookSideW-1:1], SideBid}] = 1'b0;
+      best_valid_d[{sched_ovf_op.book_side[BookSideW-1:1], SideAsk}] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_valid_q <= '0;
+      best_key_q   <= '0;
+    end else begin
+      best_valid_q <= best_valid_d;
+      best_key_q   <= best_key_d;
+    end
+  end
+
+  assign overflow_sched_best_valid = best_valid_q;
+  assign overflow_sched_best_bound = best_key_q;
 
 endmodule

@@ -11,24 +11,22 @@ package sdw_sched_pkg;
   // Store location of one change
   // ---------------------------------------------------------------------------
   typedef enum logic [1:0] {
-    LocDeep = 2'd0,
-    LocOvf  = 2'd1,
-    LocHeld = 2'd2
+    LocDeep   = 2'd0,
+    LocOvf    = 2'd1,
+    LocBetter = 2'd2
   } store_loc_e;
 
   // ---------------------------------------------------------------------------
   // Overflow port owners
   // ---------------------------------------------------------------------------
-  typedef enum logic [3:0] {
-    OwnNone   = 4'd0,
-    OwnEvent0 = 4'd1,  // first overflow change of an event, issued in S+3
-    OwnEvent1 = 4'd2,  // second overflow change, issued in S+4
-    OwnClear  = 4'd3,
-    OwnSlide  = 4'd4,
-    OwnSnap   = 4'd5,
-    OwnHeld   = 4'd6,  // held write whose key lies beyond the window
-    OwnRefill = 4'd7,
-    OwnDefer  = 4'd8   // change deferred behind a slide
+  typedef enum logic [2:0] {
+    OwnNone   = 3'd0,
+    OwnEvent0 = 3'd1,  // first overflow change of an event, issued in S+3
+    OwnEvent1 = 3'd2,  // second overflow change, issued in S+4
+    OwnClear  = 3'd3,
+    OwnSlide  = 3'd4,
+    OwnSnap   = 3'd5,
+    OwnRefill = 3'd6
   } ovf_owner_e;
 
   // ---------------------------------------------------------------------------
@@ -45,7 +43,7 @@ package sdw_sched_pkg;
     key_t offset;
     offset = key - anchor;
     if (!anchor_valid) return LocDeep;
-    if (offset[KeyW-1]) return LocHeld;
+    if (offset[KeyW-1]) return LocBetter;
     if (offset[KeyW-2:SlotW] != '0) return LocOvf;
     return LocDeep;
   endfunction

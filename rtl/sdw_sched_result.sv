@@ -23,8 +23,6 @@ module sdw_sched_result
     input logic        [1:0] sched_result_dcount0_s5,
     input logic        [1:0] sched_result_dcount1_s5,
     input book_side_t        sched_result_side_s5,
-    input logic              slide_result_park_s5,
-    input logic        [1:0] sched_result_patch_s5,
 
     // Store results
     input ovf_owner_e  overflow_result_owner_s2,
@@ -54,8 +52,6 @@ module sdw_sched_result
     output logic        [1:0] result_sched_dcount0_s6,
     output logic        [1:0] result_sched_dcount1_s6,
     output book_side_t        result_sched_side_s6,
-    output logic              result_sched_park_s6,
-    output logic        [1:0] result_sched_patch_s6,
     output logic              result_sched_wrap_b_s6,
     output logic              result_sched_ovf_here_s6,
     output logic              result_sched_ovf_err_s6,
@@ -140,8 +136,6 @@ module sdw_sched_result
       result_sched_dcount0_s6 <= sched_result_dcount0_s5;
       result_sched_dcount1_s6 <= sched_result_dcount1_s5;
       result_sched_side_s6    <= sched_result_side_s5;
-      result_sched_park_s6    <= slide_result_park_s5;
-      result_sched_patch_s6   <= sched_result_patch_s5;
     end
   end
 

@@ -1,551 +1,305 @@
 // =============================================================================
-// sdw_sched_slide.sv : slide trigger and fast path
+// sdw_sched_slide.sv : slide decision, book stop and engine starts
 // =============================================================================
 
 module sdw_sched_slide
   import sdw_pkg::*;
   import sdw_sched_pkg::*;
-(
+#(
+    parameter int unsigned NumFlight = 6
+) (
     input logic clk,
     input logic rst_n,
 
-    // Ladder result and the committed event in S+4
+    // Ladder pass and the trigger's changes, S+4. Only the tops, kind and
+    // levels of the result and the keys and counts of the changes are read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input ladder_result_t ladder_slide_result_s4,
     input logic           sched_slide_event_valid_s4,
-    input book_side_t     sched_slide_event_side_s4,
     input level_change_t  sched_slide_change0_s4,
     input level_change_t  sched_slide_change1_s4,
+    /* verilator lint_on UNUSEDSIGNAL */
     input store_loc_e     sched_slide_loc0_s4,
     input store_loc_e     sched_slide_loc1_s4,
 
+    // Level store changes in flight that may create a level, S+4 to S+6
+    input logic       [NumFlight-1:0] sched_slide_flight_valid,
+    input book_side_t [NumFlight-1:0] sched_slide_flight_side,
+    input key_t       [NumFlight-1:0] sched_slide_flight_key,
+
     // Side state
-    input logic         [NumBookSides-1:0]            sched_slide_anchor_valid,
-    input key_t         [NumBookSides-1:0]            sched_slide_anchor_key,
-    input leaf_bits_t   [NumBookSides-1:0]            deep_slide_summary,
-    input logic         [NumBookSides-1:0]            sched_slide_ovf_empty,
-    input logic         [       OvfIdxW:0]            sched_slide_ovf_occupancy,
-    input logic         [NumBookSides-1:0][OvfIdxW:0] sched_slide_ovf_levels,
-    input level_total_t [NumBookSides-1:0]            sched_slide_level_total,
-    input logic         [NumBookSides-1:0]            sched_slide_drain_recent,
-    input logic         [    NumBooks-1:0]            sched_slide_book_active,
-    input logic         [NumBookSides-1:0]            held_slide_ovf_pending,
+    input logic       [NumBookSides-1:0] anchor_slide_valid,
+    input key_t       [NumBookSides-1:0] anchor_slide_key,
+    input key_t       [NumBookSides-1:0] anchor_slide_guard_low,
+    input key_t       [NumBookSides-1:0] anchor_slide_guard_high,
+    input leaf_bits_t [NumBookSides-1:0] deep_slide_summary,
+    input logic       [NumBookSides-1:0] overflow_slide_best_valid,
+    input key_t       [NumBookSides-1:0] overflow_slide_best_bound,
 
-    // Records
-    output logic                slide_sched_park_s5,
-    output logic [NumBooks-1:0] slide_sched_book_hold,
-
-    // Anchor switch, one cycle after the decision
+    // Switch of a slide that moves nothing, registered
     output logic       slide_sched_switch_valid,
     output book_side_t slide_sched_switch_side,
     output key_t       slide_sched_switch_key,
+    output key_t       slide_sched_switch_low,
+    output key_t       slide_sched_switch_high,
 
-    // Move engine
-    output logic                          slide_move_slow_s6,
-    output book_side_t                    slide_move_side_s6,
-    output logic                          slide_move_fast_s6,
-    output key_t       [NumBookSides-1:0] slide_move_plan_key,
-    output logic       [NumBookSides-1:0] slide_move_plan_void,
-    input  logic       [NumBookSides-1:0] move_slide_pending,
-    input  logic       [NumBookSides-1:0] move_slide_busy,
-    input  logic       [NumBookSides-1:0] move_slide_side_moving,
-    input  logic                          move_slide_switch_valid,
-    input  book_side_t                    move_slide_switch_side,
-    input  key_t                          move_slide_switch_key,
+    // Engine start and end
+    output logic       sched_move_start_valid,
+    output book_side_t sched_move_start_side,
+    output key_t       sched_move_start_anchor,
+    output key_t       sched_move_start_target,
+    output logic       sched_move_start_write_valid,
+    output key_t       sched_move_start_write_key,
+    output qty_t       sched_move_start_write_qty,
+    output count_t     sched_move_start_write_count,
+    input  logic       move_sched_start_ready,
+    input  logic       move_sched_done_valid,
+    input  book_side_t move_sched_done_side,
 
-    // Busy sides and slide count
-    output logic       [NumBookSides-1:0] slide_sched_side_busy,
-    output logic                          slide_regs_slide,
-    output book_side_t                    slide_regs_slide_side
+    // Stopped books and sliding sides
+    output logic [    NumBooks-1:0] slide_sched_book_stop,
+    output logic [NumBookSides-1:0] slide_sched_side_pending,
+    output logic [NumBookSides-1:0] slide_sched_side_running,
+    output key_t [NumBookSides-1:0] slide_sched_target,
+
+    // Slide count
+    output logic       slide_regs_slide,
+    output book_side_t slide_regs_slide_side
 );
 
-  localparam key_t GuardLowKey = key_t'(GuardLow);
-  localparam key_t GuardHighKey = key_t'(GuardHigh);
-  // A better slide leaves every word when floor64(D) - 320 <= -4096
-  localparam key_t EveryBetter = key_t'(AnchorOffset + AnchorStep) - key_t'(WindowKeys);
-  // A worse slide reuses every word when floor64(D) - 320 >= 4096
-  localparam key_t EveryWorse = key_t'(WindowKeys + AnchorOffset);
+  localparam key_t TargetOffset = key_t'(AnchorOffset);
+  localparam key_t LowOffset = key_t'(AnchorOffset - GuardLow);
+  localparam key_t HighOffset = key_t'(GuardHigh - AnchorOffset);
+  localparam key_t ArriveOffset = key_t'(WindowKeys - 1 - AnchorOffset);
 
   function automatic logic key_lt(input key_t a, input key_t b);
     return $signed(a) < $signed(b);
   endfunction
 
-  // The tops, kind and book of the result are read
+  typedef struct packed {
+    logic   valid;
+    key_t   key;
+    qty_t   qty;
+    count_t count;
+  } start_write_t;
+
+  logic           [NumBookSides-1:0] pending_q;
+  logic           [NumBookSides-1:0] running_q;
+  key_t           [NumBookSides-1:0] target_q;
+  start_write_t   [NumBookSides-1:0] write_q;
+
+  // ---------------------------------------------------------------------------
+  // Reference anchor, S+4
+  // ---------------------------------------------------------------------------
+  // A switch decided in the previous cycle reaches the anchor registers only
+  // at the end of this one, so a pass of the same side takes it from here
   /* verilator lint_off UNUSEDSIGNAL */
-  ladder_result_t result;
+  ladder_result_t                    result;
   /* verilator lint_on UNUSEDSIGNAL */
+  book_side_t                        side;
+  side_top_t                         top;
+  logic                              anchored;
+  key_t                              anchor;
+  key_t                              guard_low;
+  key_t                              guard_high;
+  logic                              check;
 
   assign result = ladder_slide_result_s4;
-
-  // ---------------------------------------------------------------------------
-  // Candidate, S+4 to S+5
-  // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic          valid;
-    book_side_t    side;
-    level_change_t change0;
-    level_change_t change1;
-    store_loc_e    loc0;
-    store_loc_e    loc1;
-  } event_view_t;
-
-  logic        cand_s4;
-  logic        event_valid_s5;
-  logic        event_valid_s6;
-  logic        cand_valid_s5;
-  logic        cand_event_s5;
-  logic        cand_empty_s5;
-  book_side_t  cand_side_s5;
-  side_top_t   cand_top_s5;
-  event_view_t event_s4;
-  event_view_t event_s5;
-  // The valid bit travels in its own flop
-  /* verilator lint_off UNUSEDSIGNAL */
-  event_view_t event_s6;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign cand_s4 = result.valid && result.committed &&
-                   ((result.kind == LadEvent) || (result.kind == LadAppend));
-  assign event_s4 = '{
-          valid: sched_slide_event_valid_s4,
-          side: sched_slide_event_side_s4,
-          change0: sched_slide_change0_s4,
-          change1: sched_slide_change1_s4,
-          loc0: sched_slide_loc0_s4,
-          loc1: sched_slide_loc1_s4
-      };
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_valid_s5  <= 1'b0;
-      event_valid_s5 <= 1'b0;
-      event_valid_s6 <= 1'b0;
-    end else begin
-      cand_valid_s5  <= cand_s4;
-      event_valid_s5 <= event_s4.valid;
-      event_valid_s6 <= event_valid_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cand_s4) begin
-      cand_event_s5 <= result.kind == LadEvent;
-      cand_empty_s5 <= (result.status.count == '0) && result.status.horizon_inf;
-      cand_side_s5  <= book_side(result.book, result.side);
-      cand_top_s5   <= result.side ? result.ask_top : result.bid_top;
-    end
-    if (event_s4.valid) begin
-      event_s5 <= event_s4;
-    end
-    if (event_valid_s5) begin
-      event_s6 <= event_s5;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Decided slides
-  // ---------------------------------------------------------------------------
-  // A side with a slide waiting for the engine is checked against the anchor
-  // that slide will set, so that every event sees the anchor left by the
-  // events before it. A plan is void once the side has lost its anchor.
-  key_t       [NumBookSides-1:0] plan_key_q;
-  logic       [NumBookSides-1:0] plan_void_q;
-  logic       [NumBookSides-1:0] again_valid_q;
-  key_t       [NumBookSides-1:0] again_key_q;
-  logic       [NumBookSides-1:0] again_void_q;
-  logic                          trigger_s6;
-  book_side_t                    side_s6;
-  key_t                          target_s6;
-
-  // ---------------------------------------------------------------------------
-  // Sides emptied during a slide
-  // ---------------------------------------------------------------------------
-  // A side that empties while it slides keeps its anchor for the engine. The
-  // first level created on it then moves the anchor to floor64(T) - 320, as
-  // on a side with no anchor, and that move is not counted in CNT_SLIDE.
-  logic       [NumBookSides-1:0] emptied_q;
-
-  // ---------------------------------------------------------------------------
-  // Guard band check, S+5
-  // ---------------------------------------------------------------------------
-  // An anchor that switches in this cycle is taken from the switch, and a
-  // slide decided in this cycle from its target, because the register shows
-  // them only later.
-  logic                          anchored_s5;
-  key_t                          anchor_s5;
-  key_t                          distance_s5;
-  logic                          outside_s5;
-  logic                          reanchor_s5;
-  logic                          trigger_s5;
-  logic                          better_s5;
-  logic                          every_s5;
-  key_t                          target_s5;
-  leaf_bits_t                    mask_s5;
+  assign side = book_side(result.book, result.side);
+  assign top = result.side ? result.ask_top : result.bid_top;
 
   always_comb begin
-    anchored_s5 = sched_slide_anchor_valid[cand_side_s5];
-    anchor_s5   = sched_slide_anchor_key[cand_side_s5];
-    if (move_slide_pending[cand_side_s5] && !plan_void_q[cand_side_s5]) begin
-      anchor_s5 = plan_key_q[cand_side_s5];
+    anchored   = anchor_slide_valid[side];
+    anchor     = anchor_slide_key[side];
+    guard_low  = anchor_slide_guard_low[side];
+    guard_high = anchor_slide_guard_high[side];
+    if (slide_sched_switch_valid && (slide_sched_switch_side == side)) begin
+      anchor     = slide_sched_switch_key;
+      guard_low  = slide_sched_switch_low;
+      guard_high = slide_sched_switch_high;
     end
-    if (slide_sched_switch_valid && (slide_sched_switch_side == cand_side_s5)) begin
-      anchored_s5 = 1'b1;
-      anchor_s5   = slide_sched_switch_key;
-    end
-    if (again_valid_q[cand_side_s5] && !again_void_q[cand_side_s5]) begin
-      anchor_s5 = again_key_q[cand_side_s5];
-    end
-    if (trigger_s6 && (side_s6 == cand_side_s5)) begin
-      anchored_s5 = 1'b1;
-      anchor_s5   = target_s6;
-    end
-    distance_s5 = cand_top_s5.level.key - anchor_s5;
-    target_s5 = anchor_for(cand_top_s5.level.key);
-    outside_s5 = key_lt(distance_s5, GuardLowKey) || key_lt(GuardHighKey, distance_s5);
-    reanchor_s5 = cand_valid_s5 && anchored_s5 && cand_top_s5.valid && emptied_q[cand_side_s5];
-    trigger_s5 = cand_valid_s5 && anchored_s5 && cand_top_s5.valid &&
-        (outside_s5 || (reanchor_s5 && (target_s5 != anchor_s5)));
-    better_s5 = reanchor_s5 ? key_lt(target_s5, anchor_s5) : key_lt(distance_s5, GuardLowKey);
-    every_s5 = better_s5 ? key_lt(distance_s5, EveryBetter) : !key_lt(distance_s5, EveryWorse);
-    mask_s5 = better_s5 ?
-        word_range(target_s5[SlotW-1:LeafBitW], anchor_s5[SlotW-1:LeafBitW], every_s5) :
-        word_range(anchor_s5[SlotW-1:LeafBitW], target_s5[SlotW-1:LeafBitW], every_s5);
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      emptied_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if (!sched_slide_anchor_valid[s]) begin
-          emptied_q[s] <= 1'b0;
-        end else if (cand_valid_s5 && (cand_side_s5 == book_side_t'(s))) begin
-          if (cand_event_s5 && cand_empty_s5) begin
-            emptied_q[s] <= 1'b1;
-          end else if (cand_top_s5.valid) begin
-            emptied_q[s] <= 1'b0;
-          end
-        end
-        if (result.valid && (result.kind == LadClear) && (result.book == book_t'(s >> 1))) begin
-          emptied_q[s] <= 1'b0;
-        end
+  // A side with a slide pending or running has its book stopped, so its top
+  // cannot change until the slide ends
+  assign check = result.valid && result.committed &&
+                 ((result.kind == LadEvent) || (result.kind == LadAppend)) &&
+                 anchored && top.valid && !pending_q[side] && !running_q[side];
+
+  // ---------------------------------------------------------------------------
+  // Decision, S+4
+  // ---------------------------------------------------------------------------
+  key_t       top_floor;
+  key_t       target;
+  logic       trigger;
+  logic       better;
+  leaf_bits_t leaving;
+  logic       leaving_busy;
+  logic       flight_busy;
+  logic       trigger_better;
+  logic       trigger_ovf_create;
+  logic       arrive_busy;
+  logic       fast;
+  logic       moving;
+
+  assign top_floor = {top.level.key[KeyW-1:LeafBitW], LeafBitW'(0)};
+  assign target = top_floor - TargetOffset;
+  assign trigger = check && (key_lt(top.level.key, guard_low) || key_lt(guard_high, top.level.key));
+  assign better = key_lt(top.level.key, guard_low);
+
+  // A top at or deeper than the anchor leaves fewer than 64 words
+  assign leaving = word_range(target[SlotW-1:LeafBitW], anchor[SlotW-1:LeafBitW], 1'b0);
+  assign leaving_busy = |(deep_slide_summary[side] & leaving);
+
+  always_comb begin
+    flight_busy = 1'b0;
+    for (int f = 0; f < NumFlight; f++) begin
+      if (sched_slide_flight_valid[f] && (sched_slide_flight_side[f] == side) &&
+          leaving[sched_slide_flight_key[f][SlotW-1:LeafBitW]]) begin
+        flight_busy = 1'b1;
       end
     end
   end
 
-  // The record of a better slide waits for the slide when the side's window
-  // levels could fill the store, so that a level lost by the spill is
-  // reported with the event that caused it. The margin covers the trigger's
-  // own level and entries taken by other books meanwhile. Every other record
-  // leaves on time.
-  localparam int unsigned ParkMargin = 64;
-
-  typedef logic [TotalW:0] spill_sum_t;
-
-  logic       [NumBookSides-1:0] spill_tight_q;
-  spill_sum_t [NumBookSides-1:0] spill_bound;
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      spill_bound[s] = spill_sum_t'(sched_slide_ovf_occupancy) +
-          spill_sum_t'(sched_slide_level_total[s]) - spill_sum_t'(sched_slide_ovf_levels[s]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      spill_tight_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        spill_tight_q[s] <= spill_bound[s] > spill_sum_t'(OvfEntries - ParkMargin);
-      end
-    end
-  end
-
-  assign slide_sched_park_s5 = trigger_s5 && cand_event_s5 && better_s5 &&
-                               spill_tight_q[cand_side_s5];
-
-  // ---------------------------------------------------------------------------
-  // Fast path test, S+6
-  // ---------------------------------------------------------------------------
-  logic       event_trigger_s6;
-  logic       reanchor_s6;
-  logic       better_s6;
-  leaf_bits_t mask_s6;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trigger_s6 <= 1'b0;
-    end else begin
-      trigger_s6 <= trigger_s5;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (trigger_s5) begin
-      event_trigger_s6 <= cand_event_s5;
-      reanchor_s6      <= reanchor_s5;
-      side_s6          <= cand_side_s5;
-      better_s6        <= better_s5;
-      target_s6        <= target_s5;
-      mask_s6          <= mask_s5;
-    end
-  end
-
-  // A change that may create a level must land where the new anchor puts it.
-  // Other changes hit levels that already exist, which the summary and
-  // overflow tests below see.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic change_fits(input logic valid, input book_side_t side,
-                                       input level_change_t change, input store_loc_e loc,
-                                       input book_side_t slide_side, input key_t target);
-    if (!valid || (side != slide_side) || !change.valid || (change.dcount != 2'b01)) return 1'b1;
-    if (loc == LocHeld) return 1'b1;
-    return locate(1'b1, change.key, target) == loc;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  logic fits_s6;
-  logic quiet_s6;
-  logic empty_s6;
-  logic fast_s6;
-  logic slow_s6;
-
-  assign fits_s6 = change_fits(
-      event_valid_s6, event_s6.side, event_s6.change0, event_s6.loc0, side_s6, target_s6
-  ) && change_fits(
-      event_valid_s6, event_s6.side, event_s6.change1, event_s6.loc1, side_s6, target_s6
-  ) && change_fits(
-      event_s4.valid, event_s4.side, event_s4.change0, event_s4.loc0, side_s6, target_s6
-  ) && change_fits(
-      event_s4.valid, event_s4.side, event_s4.change1, event_s4.loc1, side_s6, target_s6
+  assign trigger_better = key_lt(
+      top.level.key, anchor
+  ) || (sched_slide_event_valid_s4 &&
+        ((sched_slide_change0_s4.valid && (sched_slide_loc0_s4 == LocBetter)) ||
+         (sched_slide_change1_s4.valid && (sched_slide_loc1_s4 == LocBetter))));
+  assign trigger_ovf_create = sched_slide_event_valid_s4 &&
+      ((sched_slide_change0_s4.valid && (sched_slide_change0_s4.dcount == 2'b01) &&
+        (sched_slide_loc0_s4 == LocOvf)) ||
+       (sched_slide_change1_s4.valid && (sched_slide_change1_s4.dcount == 2'b01) &&
+        (sched_slide_loc1_s4 == LocOvf)));
+  assign arrive_busy = overflow_slide_best_valid[side] && !key_lt(
+      top_floor + ArriveOffset, overflow_slide_best_bound[side]
   );
-  // An append carries no change of its own, but events of its book placed
-  // against the old anchor may be at any stage, so it takes the fast path
-  // only while no event of its book is between its start and its last store
-  // write.
-  assign quiet_s6 = event_trigger_s6 ? fits_s6 : !sched_slide_book_active[side_s6[BookSideW-1:1]];
-  // A held write on its way to the overflow store does not show in the
-  // side's overflow count yet, so a worse slide then takes the engine, which
-  // finds the level once it has landed.
-  assign empty_s6 = better_s6 ? !(|(deep_slide_summary[side_s6] & mask_s6)) :
-                                sched_slide_ovf_empty[side_s6] && !held_slide_ovf_pending[side_s6];
-  assign fast_s6  = trigger_s6 && quiet_s6 && empty_s6 &&
-                    !move_slide_pending[side_s6] && !move_slide_side_moving[side_s6] &&
-                    !again_valid_q[side_s6] &&
-                    !sched_slide_drain_recent[side_s6] &&
-                    !(slide_sched_switch_valid && (slide_sched_switch_side == side_s6));
-  assign slow_s6 = trigger_s6 && !fast_s6;
 
-  // ---------------------------------------------------------------------------
-  // Engine requests
-  // ---------------------------------------------------------------------------
-  // A slide decided while the side's last one still waits for the engine
-  // replaces its target and is counted at once. One decided after the engine
-  // has taken the side's plan waits in the side's own held-back slot and is
-  // requested again once the engine lets the side go. The engine does not
-  // plan a side in the cycle that side is requested, so a target is never
-  // replaced after it has been taken.
-  logic                          merge_s6;
-  logic                          again_s6;
-  logic                          fresh_s6;
-  logic       [NumBookSides-1:0] again_ready;
-  logic                          again_found;
-  book_side_t                    again_side;
-  logic                          again_issue;
-  logic                          request;
-  book_side_t                    request_side;
-  key_t                          request_key;
-  logic                          request_uncounted;
-  logic       [NumBookSides-1:0] again_uncounted_q;
-  logic       [NumBookSides-1:0] plan_uncounted_q;
-  logic                          replaced_uncounted;
+  assign fast = better ? !(trigger_better || leaving_busy || flight_busy) :
+                         !(arrive_busy || trigger_ovf_create);
+  assign moving = trigger && !fast;
 
-  assign merge_s6 = slow_s6 && ((move_slide_pending[side_s6] && !move_slide_side_moving[side_s6]) ||
-                                again_valid_q[side_s6]);
-  assign again_s6 = slow_s6 && (move_slide_side_moving[side_s6] || again_valid_q[side_s6]);
-  assign fresh_s6 = slow_s6 && !again_s6;
+  // The trigger's level better than the old window, written by the engine
+  start_write_t write;
 
-  // Lowest held-back side that the engine has let go
   always_comb begin
-    again_ready = again_valid_q & ~move_slide_pending;
-    if (again_s6) again_ready[side_s6] = 1'b0;
-    again_found = 1'b0;
-    again_side  = '0;
-    for (int s = NumBookSides - 1; s >= 0; s--) begin
-      if (again_ready[s]) begin
-        again_found = 1'b1;
-        again_side  = book_side_t'(s);
+    write = '0;
+    if (sched_slide_event_valid_s4) begin
+      if (sched_slide_change1_s4.valid && (sched_slide_loc1_s4 == LocBetter)) begin
+        write = '{
+            valid: 1'b1,
+            key: sched_slide_change1_s4.key,
+            qty: result.change1.qty,
+            count: result.change1.count
+        };
+      end else if (sched_slide_change0_s4.valid && (sched_slide_loc0_s4 == LocBetter)) begin
+        write = '{
+            valid: 1'b1,
+            key: sched_slide_change0_s4.key,
+            qty: result.change0.qty,
+            count: result.change0.count
+        };
       end
     end
   end
 
-  assign again_issue = again_found && !fresh_s6;
-
-  always_comb begin
-    request = fresh_s6 || again_issue;
-    request_side = again_issue ? again_side : side_s6;
-    request_key = again_issue ? again_key_q[again_side] : target_s6;
-    request_uncounted = again_issue ? again_uncounted_q[again_side] : reanchor_s6;
-    replaced_uncounted = again_valid_q[side_s6] ? again_uncounted_q[side_s6] :
-                                                  plan_uncounted_q[side_s6];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      again_valid_q <= '0;
-      again_void_q  <= '0;
-      plan_void_q   <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if (again_s6 && (side_s6 == book_side_t'(s))) begin
-          again_valid_q[s] <= 1'b1;
-          again_void_q[s]  <= 1'b0;
-        end else if (again_issue && (again_side == book_side_t'(s))) begin
-          again_valid_q[s] <= 1'b0;
-        end else if (!sched_slide_anchor_valid[s]) begin
-          again_void_q[s] <= 1'b1;
-        end
-        if (request && (request_side == book_side_t'(s))) begin
-          plan_void_q[s] <= again_issue && again_void_q[s];
-        end else if (!sched_slide_anchor_valid[s]) begin
-          plan_void_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      again_uncounted_q <= '0;
-      plan_uncounted_q  <= '0;
-    end else begin
-      if (again_s6) again_uncounted_q[side_s6] <= reanchor_s6;
-      if (request) plan_uncounted_q[request_side] <= request_uncounted;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (again_s6) again_key_q[side_s6] <= target_s6;
-    if (request) plan_key_q[request_side] <= request_key;
-  end
-
-  assign slide_move_plan_key  = plan_key_q;
-  assign slide_move_plan_void = plan_void_q;
-
   // ---------------------------------------------------------------------------
-  // Anchor switch
+  // Fast switch
   // ---------------------------------------------------------------------------
-  assign slide_move_slow_s6   = request;
-  assign slide_move_side_s6   = request_side;
-  assign slide_move_fast_s6   = fast_s6;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slide_sched_switch_valid <= 1'b0;
-      slide_sched_switch_side  <= '0;
-      slide_sched_switch_key   <= '0;
     end else begin
-      slide_sched_switch_valid <= fast_s6 || move_slide_switch_valid;
-      if (fast_s6) begin
-        slide_sched_switch_side <= side_s6;
-        slide_sched_switch_key  <= target_s6;
-      end else if (move_slide_switch_valid) begin
-        slide_sched_switch_side <= move_slide_switch_side;
-        slide_sched_switch_key  <= move_slide_switch_key;
+      slide_sched_switch_valid <= trigger && fast;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trigger && fast) begin
+      slide_sched_switch_side <= side;
+      slide_sched_switch_key  <= target;
+      slide_sched_switch_low  <= top_floor - LowOffset;
+      slide_sched_switch_high <= top_floor + HighOffset;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Engine starts
+  // ---------------------------------------------------------------------------
+  // Pending sides start lowest first whenever a context is free
+  logic       start_found;
+  book_side_t start_side;
+
+  always_comb begin
+    start_found = 1'b0;
+    start_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (pending_q[s]) begin
+        start_found = 1'b1;
+        start_side  = book_side_t'(s);
       end
     end
   end
+
+  assign sched_move_start_valid       = start_found && move_sched_start_ready;
+  assign sched_move_start_side        = start_side;
+  assign sched_move_start_anchor      = anchor_slide_key[start_side];
+  assign sched_move_start_target      = target_q[start_side];
+  assign sched_move_start_write_valid = write_q[start_side].valid;
+  assign sched_move_start_write_key   = write_q[start_side].key;
+  assign sched_move_start_write_qty   = write_q[start_side].qty;
+  assign sched_move_start_write_count = write_q[start_side].count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+      running_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (moving && (side == book_side_t'(s))) begin
+          pending_q[s] <= 1'b1;
+        end else if (sched_move_start_valid && (start_side == book_side_t'(s))) begin
+          pending_q[s] <= 1'b0;
+        end
+        if (sched_move_start_valid && (start_side == book_side_t'(s))) begin
+          running_q[s] <= 1'b1;
+        end else if (move_sched_done_valid && (move_sched_done_side == book_side_t'(s))) begin
+          running_q[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (moving) begin
+      target_q[side] <= target;
+      write_q[side]  <= write;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NumBooks; b++) begin
+      slide_sched_book_stop[b] = pending_q[book_side(book_t'(b), SideBid)] ||
+          pending_q[book_side(book_t'(b), SideAsk)] || running_q[book_side(book_t'(b), SideBid)] ||
+          running_q[book_side(book_t'(b), SideAsk)];
+    end
+  end
+
+  assign slide_sched_side_pending = pending_q;
+  assign slide_sched_side_running = running_q;
+  assign slide_sched_target       = target_q;
 
   // ---------------------------------------------------------------------------
   // Slide count
   // ---------------------------------------------------------------------------
-  // Every decided slide is counted once: at its switch, after an engine run
-  // that found the anchor gone or unchanged, or, when merged into a later
-  // slide, in a later cycle that no switch uses. A move that sets the anchor
-  // of an emptied side is never counted.
-  localparam int unsigned OwedW = 2;
-
-  typedef logic [OwedW-1:0] owed_t;
-
-  logic       [NumBookSides-1:0] pending_last_q;
-  logic       [NumBookSides-1:0] unmoved;
-  owed_t      [NumBookSides-1:0] owed_q;
-  logic                          owed_found;
-  book_side_t                    owed_side;
-  logic                          owed_pay;
-  logic                          switch_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pending_last_q <= '0;
-    end else begin
-      pending_last_q <= move_slide_pending;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      unmoved[s] = pending_last_q[s] && !move_slide_pending[s] && !plan_uncounted_q[s] &&
-          !(slide_sched_switch_valid && (slide_sched_switch_side == book_side_t'(s)));
-    end
-    owed_found = 1'b0;
-    owed_side  = '0;
-    for (int s = NumBookSides - 1; s >= 0; s--) begin
-      if (owed_q[s] != '0) begin
-        owed_found = 1'b1;
-        owed_side  = book_side_t'(s);
-      end
-    end
-  end
-
-  assign switch_next = fast_s6 || move_slide_switch_valid;
-  assign owed_pay    = owed_found && !switch_next;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      owed_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        owed_q[s] <= owed_q[s] +
-            owed_t'(merge_s6 && !replaced_uncounted && (side_s6 == book_side_t'(s))) +
-            owed_t'(unmoved[s]) -
-            owed_t'(owed_pay && (owed_side == book_side_t'(s)));
-      end
-    end
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slide_regs_slide      <= 1'b0;
       slide_regs_slide_side <= '0;
     end else begin
-      slide_regs_slide <= (fast_s6 && !reanchor_s6) ||
-                          (move_slide_switch_valid && !plan_uncounted_q[move_slide_switch_side]) ||
-                          owed_pay;
-      if (fast_s6) begin
-        slide_regs_slide_side <= side_s6;
-      end else if (move_slide_switch_valid) begin
-        slide_regs_slide_side <= move_slide_switch_side;
-      end else begin
-        slide_regs_slide_side <= owed_side;
-      end
+      slide_regs_slide <= trigger;
+      if (trigger) slide_regs_slide_side <= side;
     end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Busy sides and held records
-  // ---------------------------------------------------------------------------
-  // A side stays busy for one cycle after the engine lets it go, because a
-  // lost level reaches the park buffer only then and must patch the parked
-  // record of its trigger.
-  always_comb begin
-    slide_sched_side_busy = move_slide_busy | pending_last_q | again_valid_q;
-    if (trigger_s6) slide_sched_side_busy[side_s6] = 1'b1;
-    for (int b = 0; b < NumBooks; b++) begin
-      slide_sched_book_hold[b] = slide_sched_side_busy[book_side(book_t'(b), SideBid)] ||
-          slide_sched_side_busy[book_side(book_t'(b), SideAsk)];
-    end
-    if (slide_sched_switch_valid) slide_sched_side_busy[slide_sched_switch_side] = 1'b1;
   end
 
 endmodule

@@ -25,24 +25,13 @@ module sdw_sched_slots
     input logic                  sched_slots_store1_s4,
     input logic                  sched_slots_event_b_s4,
 
-    // Writes in cycles the events leave
-    input  logic                             move_slots_write_valid,
-    input  book_side_t                       move_slots_write_side,
-    input  key_t                             move_slots_write_key,
-    input  qty_t                             move_slots_write_qty,
-    input  count_t                           move_slots_write_count,
-    output logic                             slots_move_write_take,
-    input  logic          [NumBookSides-1:0] sched_slots_orphan,
-    input  logic                             defer_slots_store_valid,
-    input  book_side_t                       defer_slots_store_side,
-    input  level_change_t                    defer_slots_store_change,
-    output logic                             slots_defer_store_take,
-    input  logic                             held_slots_drain_valid,
-    input  book_side_t                       held_slots_drain_side,
-    input  key_t                             held_slots_drain_key,
-    input  qty_t                             held_slots_drain_qty,
-    input  count_t                           held_slots_drain_count,
-    output logic                             slots_held_drain_take,
+    // Slide engine writes in even cycles the events leave
+    input  logic       move_slots_write_valid,
+    input  book_side_t move_slots_write_side,
+    input  key_t       move_slots_write_key,
+    input  qty_t       move_slots_write_qty,
+    input  count_t     move_slots_write_count,
+    output logic       slots_move_write_take,
 
     // Level store, slot A
     output logic          sched_deep_a_valid_s4,
@@ -62,21 +51,8 @@ module sdw_sched_slots
     output count_t        sched_deep_b_count_s4
 );
 
-  // ---------------------------------------------------------------------------
-  // Slot B owner
-  // ---------------------------------------------------------------------------
-  // Restore writes of a side whose book was cleared are dropped, while the
-  // engine still sees them taken
-  logic restore_write;
-
   assign slots_move_write_take = move_slots_write_valid && !sched_slots_phase_odd &&
                                  !sched_slots_event_b_s4;
-  assign restore_write = slots_move_write_take && !sched_slots_orphan[move_slots_write_side];
-  assign slots_defer_store_take = defer_slots_store_valid && !sched_slots_phase_odd &&
-                                  !sched_slots_event_b_s4 && !slots_move_write_take;
-  assign slots_held_drain_take = held_slots_drain_valid && !sched_slots_phase_odd &&
-                                 !sched_slots_event_b_s4 && !slots_move_write_take &&
-                                 !slots_defer_store_take;
 
   // ---------------------------------------------------------------------------
   // Slot accesses
@@ -94,8 +70,7 @@ module sdw_sched_slots
     sched_deep_a_count_s4 = sched_slots_swap_s4 ? ladder_slots_change1_s4.count :
                                                   ladder_slots_change0_s4.count;
 
-    sched_deep_b_valid_s4 = sched_slots_event_b_s4 || restore_write || slots_defer_store_take ||
-                            slots_held_drain_take;
+    sched_deep_b_valid_s4 = sched_slots_event_b_s4 || slots_move_write_take;
     sched_deep_b_side_s4 = sched_slots_side_s4;
     sched_deep_b_change_s4 = sched_slots_swap_s4 ? sched_slots_change0_s4 : sched_slots_change1_s4;
     sched_deep_b_store_s4 = sched_slots_swap_s4 ? sched_slots_store0_s4 : sched_slots_store1_s4;
@@ -103,25 +78,19 @@ module sdw_sched_slots
                                                 ladder_slots_change1_s4.qty;
     sched_deep_b_count_s4 = sched_slots_swap_s4 ? ladder_slots_change0_s4.count :
                                                   ladder_slots_change1_s4.count;
+
+    // An engine write is an absolute level and needs no read
     if (!sched_slots_event_b_s4) begin
-      sched_deep_b_side_s4 = slots_move_write_take ? move_slots_write_side : held_slots_drain_side;
+      sched_deep_b_side_s4 = move_slots_write_side;
       sched_deep_b_change_s4 = '{
           valid: 1'b1,
-          key: slots_move_write_take ? move_slots_write_key : held_slots_drain_key,
+          key: move_slots_write_key,
           dqty: '0,
           dcount: 2'b00
       };
       sched_deep_b_store_s4 = 1'b0;
-      sched_deep_b_qty_s4 = slots_move_write_take ? move_slots_write_qty : held_slots_drain_qty;
-      sched_deep_b_count_s4 = slots_move_write_take ? move_slots_write_count :
-                                                      held_slots_drain_count;
-      // A deferred change reads, changes and writes its level like the
-      // second change of a modify
-      if (slots_defer_store_take) begin
-        sched_deep_b_side_s4   = defer_slots_store_side;
-        sched_deep_b_change_s4 = defer_slots_store_change;
-        sched_deep_b_store_s4  = 1'b1;
-      end
+      sched_deep_b_qty_s4 = move_slots_write_qty;
+      sched_deep_b_count_s4 = move_slots_write_count;
     end
   end
 

@@ -19,10 +19,8 @@ module sdw_sched_stale
     input book_t  sched_stale_book_s6,
     input epoch_t sched_stale_epoch_s6,
 
-    // Errors with no event of the current epoch
-    input logic  [NumBooks-1:0] sched_stale_lost_books,
-    input logic                 sched_stale_defer_valid,
-    input book_t                sched_stale_defer_book,
+    // Levels lost by a slide, under the epoch the scheduler holds
+    input logic [NumBooks-1:0] sched_stale_lost_books,
 
     // Clear in S+3
     input logic   sched_stale_clear_valid,
@@ -63,9 +61,6 @@ module sdw_sched_stale
           stale_q[b] <= 1'b1;
         end
         if (sched_stale_lost_books[b]) begin
-          stale_q[b] <= 1'b1;
-        end
-        if (sched_stale_defer_valid && (sched_stale_defer_book == book_t'(b))) begin
           stale_q[b] <= 1'b1;
         end
         if (sched_stale_clear_valid && (sched_stale_clear_book == book_t'(b))) begin
@@ -127,8 +122,7 @@ module sdw_sched_stale
         end else if (sched_stale_raise_s6 && (sched_stale_book_s6 == book_t'(b))) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= sched_stale_epoch_s6;
-        end else if (sched_stale_lost_books[b] ||
-                     (sched_stale_defer_valid && (sched_stale_defer_book == book_t'(b)))) begin
+        end else if (sched_stale_lost_books[b]) begin
           pending_q[b]       <= 1'b1;
           pending_epoch_q[b] <= book_epoch_q[b];
         end

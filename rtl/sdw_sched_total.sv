@@ -53,17 +53,10 @@ module sdw_sched_total
     input ovf_result_t ovf_total_result,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Deferred changes
-    input logic              defer_total_valid,
-    input book_side_t        defer_total_side,
-    input logic signed [2:0] defer_total_delta,
-
-    // Anchors and slides
+    // Anchors
     input logic [NumBookSides-1:0] sched_total_anchor_valid,
-    input logic [NumBookSides-1:0] sched_total_sliding,
 
     output level_total_t [NumBookSides-1:0] total_sched_levels,
-    output logic                            total_sched_empty_s5,
     output logic                            total_sched_release_s5,
     output book_side_t                      total_sched_release_side_s5
 );
@@ -137,13 +130,11 @@ module sdw_sched_total
   // Release of an emptied side
   // ---------------------------------------------------------------------------
   // The side becomes empty with this event, so its anchor goes now. A late
-  // event is a modify, which leaves a level behind. The anchor unit keeps the
-  // anchor of a side that still slides or has held or deferred changes.
-  assign total_sched_empty_s5 = sched_total_valid_s5 && sched_total_commit_s5 &&
+  // event is a modify, which leaves a level behind.
+  assign total_sched_release_s5 = sched_total_valid_s5 && sched_total_commit_s5 &&
                                 !sched_total_clear_s5 && !sched_total_late_s5 &&
                                 sched_total_anchor_valid[sched_total_side_s5] &&
                                 (total_after_s5 == '0);
-  assign total_sched_release_s5 = total_sched_empty_s5 && !sched_total_sliding[sched_total_side_s5];
   assign total_sched_release_side_s5 = sched_total_side_s5;
 
   // ---------------------------------------------------------------------------
@@ -156,8 +147,7 @@ module sdw_sched_total
       for (int s = 0; s < NumBookSides; s++) begin
         if ((sched_total_valid_s4 && (sched_total_side_s4 == book_side_t'(s))) ||
             (sched_total_valid_s5 && (sched_total_side_s5 == book_side_t'(s))) ||
-            (sched_total_valid_s6 && (sched_total_side_s6 == book_side_t'(s))) ||
-            (defer_total_valid && (defer_total_side == book_side_t'(s)))) begin
+            (sched_total_valid_s6 && (sched_total_side_s6 == book_side_t'(s)))) begin
           // verilog_format: off
           total_q[s] <= total_q[s] +
               widen((sched_total_valid_s4 && (sched_total_side_s4 == book_side_t'(s))) ?
@@ -165,9 +155,7 @@ module sdw_sched_total
               widen((sched_total_valid_s5 && (sched_total_side_s5 == book_side_t'(s))) ?
                     delta_s5 : delta_t'(0)) +
               widen((sched_total_valid_s6 && (sched_total_side_s6 == book_side_t'(s))) ?
-                    delta_s6 : delta_t'(0)) +
-              widen((defer_total_valid && (defer_total_side == book_side_t'(s))) ?
-                    defer_total_delta : delta_t'(0));
+                    delta_s6 : delta_t'(0));
           // verilog_format: on
         end
         if (sched_total_valid_s4 && sched_total_clear_s4 &&

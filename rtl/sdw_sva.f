@@ -9,9 +9,6 @@ rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_deep_sva.sv
 rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_sched_refill_sva.sv
-rtl/sva/sdw_sched_held_sva.sv
-rtl/sva/sdw_sched_defer_sva.sv
-rtl/sva/sdw_sched_park_sva.sv
 rtl/sva/sdw_ovf_sva.sv
 rtl/sva/sdw_snap_sva.sv
 rtl/sva/sdw_snap_queue_sva.sv

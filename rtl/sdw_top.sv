@@ -99,7 +99,11 @@ module sdw_top
   ovf_result_t           sched_snap_ovf_result;
   logic [NumBookSides-1:0] sched_snap_anchor_valid;
   key_t [NumBookSides-1:0] sched_snap_anchor_key;
+  logic [OvfIdxW:0]      sched_regs_ovf_high_water;
+  // OVF_LEVEL reports the high water over event records, not the store's own
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [OvfIdxW:0]      ovf_regs_high_water;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Snapshot requests
   logic                  regs_egress_snap_start;
@@ -139,6 +143,10 @@ module sdw_top
   logic          sched_deep_clear_valid;
   book_side_t    sched_deep_clear_side;
   leaf_bits_t    sched_deep_clear_mask;
+  logic          sched_deep_leaf_valid;
+  book_side_t    sched_deep_leaf_side;
+  leaf_word_t [1:0] sched_deep_leaf_word;
+  leaf_bits_t [1:0] deep_sched_leaf_bits_r1;
   logic          sched_deep_find_first_f0;
   logic          sched_deep_find_valid_f0;
   logic [3:0]    sched_deep_find_tag_f0;
@@ -249,6 +257,10 @@ module sdw_top
     .sched_deep_clear_valid       (sched_deep_clear_valid),
     .sched_deep_clear_side        (sched_deep_clear_side),
     .sched_deep_clear_mask        (sched_deep_clear_mask),
+    .sched_deep_leaf_valid        (sched_deep_leaf_valid),
+    .sched_deep_leaf_side         (sched_deep_leaf_side),
+    .sched_deep_leaf_word         (sched_deep_leaf_word),
+    .deep_sched_leaf_bits_r1      (deep_sched_leaf_bits_r1),
     .sched_deep_find_valid_f0     (sched_deep_find_valid_f0),
     .sched_deep_find_tag_f0       (sched_deep_find_tag_f0),
     .sched_deep_find_side_f0      (sched_deep_find_side_f0),
@@ -279,6 +291,7 @@ module sdw_top
     .sched_egress_done_s6         (sched_egress_done_s6),
     .sched_ingress_stale          (sched_ingress_stale),
     .sched_regs_refill            (sched_regs_refill),
+    .sched_regs_ovf_high_water    (sched_regs_ovf_high_water),
     .sched_regs_slide             (sched_regs_slide),
     .sched_regs_slide_side        (sched_regs_slide_side),
     .sched_snap_side_busy         (sched_snap_side_busy),
@@ -346,6 +359,10 @@ module sdw_top
     .sched_deep_clear_valid       (sched_deep_clear_valid),
     .sched_deep_clear_side        (sched_deep_clear_side),
     .sched_deep_clear_mask        (sched_deep_clear_mask),
+    .sched_deep_leaf_valid        (sched_deep_leaf_valid),
+    .sched_deep_leaf_side         (sched_deep_leaf_side),
+    .sched_deep_leaf_word         (sched_deep_leaf_word),
+    .deep_sched_leaf_bits_r1      (deep_sched_leaf_bits_r1),
     .sched_deep_find_valid_f0     (sched_deep_find_valid_f0),
     .sched_deep_find_tag_f0       (sched_deep_find_tag_f0),
     .sched_deep_find_side_f0      (sched_deep_find_side_f0),
@@ -456,7 +473,7 @@ module sdw_top
     .ingress_regs_clear_wait  (ingress_regs_clear_wait),
     .sched_regs_slide         (sched_regs_slide),
     .ovf_regs_occupancy       (ovf_regs_occupancy),
-    .ovf_regs_high_water      (ovf_regs_high_water),
+    .ovf_regs_high_water      (sched_regs_ovf_high_water),
     .regs_egress_snap_start   (regs_egress_snap_start),
     .regs_egress_snap_book    (regs_egress_snap_book),
     .egress_regs_snap_busy    (egress_regs_snap_busy),

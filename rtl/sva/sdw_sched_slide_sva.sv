@@ -1,167 +1,116 @@
 // =============================================================================
-// sdw_sched_slide_sva.sv : slide trigger plans and slide count
+// sdw_sched_slide_sva.sv : slide decision, starts and guard band
 // =============================================================================
 
 module sdw_sched_slide_sva
   import sdw_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input ladder_result_t                         result_s4,
-    input logic                                   cand_valid_s5,
-    input book_side_t                             cand_side_s5,
-    input side_top_t                              cand_top_s5,
-    input logic                                   trigger_s6,
-    input logic                                   slow_s6,
-    input logic                                   merge_s6,
-    input logic                                   replaced_uncounted,
-    input logic                                   again_s6,
-    input book_side_t                             side_s6,
-    input key_t                                   target_s6,
-    input logic           [NumBookSides-1:0]      again_valid_q,
-    input key_t           [NumBookSides-1:0]      again_key_q,
-    input logic           [NumBookSides-1:0]      again_void_q,
-    input key_t           [NumBookSides-1:0]      plan_key_q,
-    input logic           [NumBookSides-1:0]      plan_void_q,
-    input logic           [NumBookSides-1:0]      unmoved,
-    input logic           [NumBookSides-1:0][1:0] owed_q,
-    input logic           [NumBookSides-1:0]      anchor_valid,
-    input key_t           [NumBookSides-1:0]      anchor_key,
-    input logic           [NumBookSides-1:0]      move_pending,
-    input logic                                   switch_valid,
-    input book_side_t                             switch_side,
-    input key_t                                   switch_key,
-    input logic                                   move_switch_valid,
-    input book_side_t                             move_switch_side,
-    input key_t                                   move_switch_key
+    // The checker reads only some fields of the shared records
+    // verilator lint_off UNUSEDSIGNAL
+    input logic                              clk,
+    input logic                              rst_n,
+    input ladder_result_t                    result_s4,
+    input logic           [NumBookSides-1:0] pending_q,
+    input logic           [NumBookSides-1:0] running_q,
+    input logic           [NumBookSides-1:0] anchor_valid,
+    input key_t           [NumBookSides-1:0] anchor_key,
+    input key_t           [NumBookSides-1:0] guard_low,
+    input key_t           [NumBookSides-1:0] guard_high,
+    input logic                              switch_valid,
+    input book_side_t                        switch_side,
+    input logic                              start_valid,
+    input book_side_t                        start_side,
+    input logic                              start_ready,
+    input logic                              done_valid,
+    input book_side_t                        done_side
+    // verilator lint_on UNUSEDSIGNAL
 );
+
+  // ---------------------------------------------------------------------------
+  // Decisions and engine handshakes
+  // ---------------------------------------------------------------------------
+  switch_of_idle_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    switch_valid |-> !pending_q[switch_side] && !running_q[switch_side]);
+
+  start_only_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> start_ready);
+
+  start_of_pending_side :
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> pending_q[start_side]);
+
+  done_of_running_side :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> running_q[done_side]);
+
+  pending_or_running :
+  assert property (@(posedge clk) disable iff (!rst_n) (pending_q & running_q) == '0);
 
   // ---------------------------------------------------------------------------
   // No decided slide is lost
   // ---------------------------------------------------------------------------
-  // The checker keeps the top of every side from the passes that reach S+5
-  // and checks it against the anchor the side will hold once every slide
-  // decided so far has been made. A slide lost after its decision leaves
-  // that anchor with a guard band that does not hold the top.
-  localparam key_t GuardLowKey = key_t'(GuardLow);
-  localparam key_t GuardHighKey = key_t'(GuardHigh);
+  // The checker keeps the top of every side from the committed passes. Once
+  // no slide of the side is pending, running or switching, the top must lie
+  // in the guard band of the side's anchor, and the bounds must match it.
+  side_top_t  [NumBookSides-1:0] top_q;
+  logic       [NumBookSides-1:0] top_known_q;
+  logic       [NumBookSides-1:0] side_ok;
+  book_side_t                    pass_side;
+  side_top_t                     pass_top;
 
-  side_top_t [NumBookSides-1:0] top_q;
-  logic      [NumBookSides-1:0] top_valid_q;
-  key_t      [NumBookSides-1:0] reference;
-  key_t      [NumBookSides-1:0] distance;
-  logic      [NumBookSides-1:0] top_held;
-  logic      [NumBookSides-1:0] cleared;
-
-  // A clear empties its book, so neither side has a top until its next pass.
-  // This matters for a side whose slide the clear cancelled. It still shows
-  // its old anchor here until the engine lets it go, and the switch of that
-  // slide is dropped, so the top from before the clear says nothing about it.
-  always_comb begin
-    cleared = '0;
-    if (result_s4.valid && (result_s4.kind == LadClear)) begin
-      cleared[book_side(result_s4.book, SideBid)] = 1'b1;
-      cleared[book_side(result_s4.book, SideAsk)] = 1'b1;
-    end
-  end
+  assign pass_side = book_side(result_s4.book, result_s4.side);
+  assign pass_top  = result_s4.side ? result_s4.ask_top : result_s4.bid_top;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      top_valid_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if (!anchor_valid[s] || cleared[s]) begin
-          top_valid_q[s] <= 1'b0;
-        end else if (cand_valid_s5 && (cand_side_s5 == book_side_t'(s))) begin
-          top_valid_q[s] <= cand_top_s5.valid;
-        end
+      top_known_q <= '0;
+    end else if (result_s4.valid && result_s4.committed) begin
+      if (result_s4.kind == LadClear) begin
+        top_known_q[book_side(result_s4.book, SideBid)] <= 1'b0;
+        top_known_q[book_side(result_s4.book, SideAsk)] <= 1'b0;
+      end else if ((result_s4.kind == LadEvent) || (result_s4.kind == LadAppend)) begin
+        top_known_q[pass_side] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (cand_valid_s5) top_q[cand_side_s5] <= cand_top_s5;
+    if (result_s4.valid && result_s4.committed &&
+        ((result_s4.kind == LadEvent) || (result_s4.kind == LadAppend))) begin
+      top_q[pass_side] <= pass_top;
+    end
   end
 
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
-      reference[s] = anchor_key[s];
-      if (move_pending[s] && !plan_void_q[s]) reference[s] = plan_key_q[s];
-      if (switch_valid && (switch_side == book_side_t'(s))) reference[s] = switch_key;
-      if (again_valid_q[s] && !again_void_q[s]) reference[s] = again_key_q[s];
-      if (trigger_s6 && (side_s6 == book_side_t'(s))) reference[s] = target_s6;
-      distance[s] = top_q[s].level.key - reference[s];
-      top_held[s] = !top_valid_q[s] || !anchor_valid[s] ||
-          (!($signed(distance[s]) < $signed(GuardLowKey)) &&
-           !($signed(GuardHighKey) < $signed(distance[s])));
+      side_ok[s] = !top_known_q[s] || !top_q[s].valid || !anchor_valid[s] || pending_q[s] ||
+                   running_q[s] || (switch_valid && (switch_side == book_side_t'(s))) ||
+                   (($signed(top_q[s].level.key - anchor_key[s]) >= $signed(key_t'(GuardLow))) &&
+          ($signed(top_q[s].level.key - anchor_key[s]) <= $signed(key_t'(GuardHigh))) &&
+          (guard_low[s] == anchor_key[s] + key_t'(GuardLow)) &&
+          (guard_high[s] == anchor_key[s] + key_t'(GuardHigh)));
     end
   end
 
-  slide_never_lost :
-  assert property (@(posedge clk) disable iff (!rst_n) &top_held);
-
-  // ---------------------------------------------------------------------------
-  // Decisions
-  // ---------------------------------------------------------------------------
-  again_is_slow :
-  assert property (@(posedge clk) disable iff (!rst_n) (merge_s6 || again_s6) |-> slow_s6);
-
-  // ---------------------------------------------------------------------------
-  // Engine follows the plan
-  // ---------------------------------------------------------------------------
-  // A later slide does not touch the plan the engine has taken
-  switch_to_plan :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   move_switch_valid |->
-                   !plan_void_q[move_switch_side] &&
-                   (move_switch_key == plan_key_q[move_switch_side]));
-
-  // ---------------------------------------------------------------------------
-  // Slide count
-  // ---------------------------------------------------------------------------
-  logic [NumBookSides-1:0] owed_wrap;
-
-  always_comb begin
-    for (int s = 0; s < NumBookSides; s++) begin
-      owed_wrap[s] = (owed_q[s] == 2'b11) &&
-                     (unmoved[s] ||
-                      (merge_s6 && !replaced_uncounted && (side_s6 == book_side_t'(s))));
-    end
-  end
-
-  owed_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n) owed_wrap == '0);
+  top_in_guard_band :
+  assert property (@(posedge clk) disable iff (!rst_n) &side_ok);
 
 endmodule
 
 bind sdw_sched_slide sdw_sched_slide_sva u_sdw_sched_slide_sva (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .result_s4         (ladder_slide_result_s4),
-    .cand_valid_s5     (cand_valid_s5),
-    .cand_side_s5      (cand_side_s5),
-    .cand_top_s5       (cand_top_s5),
-    .trigger_s6        (trigger_s6),
-    .slow_s6           (slow_s6),
-    .merge_s6          (merge_s6),
-    .replaced_uncounted(replaced_uncounted),
-    .again_s6          (again_s6),
-    .side_s6           (side_s6),
-    .target_s6         (target_s6),
-    .again_valid_q     (again_valid_q),
-    .again_key_q       (again_key_q),
-    .again_void_q      (again_void_q),
-    .plan_key_q        (plan_key_q),
-    .plan_void_q       (plan_void_q),
-    .unmoved           (unmoved),
-    .owed_q            (owed_q),
-    .anchor_valid      (sched_slide_anchor_valid),
-    .anchor_key        (sched_slide_anchor_key),
-    .move_pending      (move_slide_pending),
-    .switch_valid      (slide_sched_switch_valid),
-    .switch_side       (slide_sched_switch_side),
-    .switch_key        (slide_sched_switch_key),
-    .move_switch_valid (move_slide_switch_valid),
-    .move_switch_side  (move_slide_switch_side),
-    .move_switch_key   (move_slide_switch_key)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .result_s4   (ladder_slide_result_s4),
+    .pending_q   (pending_q),
+    .running_q   (running_q),
+    .anchor_valid(anchor_slide_valid),
+    .anchor_key  (anchor_slide_key),
+    .guard_low   (anchor_slide_guard_low),
+    .guard_high  (anchor_slide_guard_high),
+    .switch_valid(slide_sched_switch_valid),
+    .switch_side (slide_sched_switch_side),
+    .start_valid (sched_move_start_valid),
+    .start_side  (sched_move_start_side),
+    .start_ready (move_sched_start_ready),
+    .done_valid  (move_sched_done_valid),
+    .done_side   (move_sched_done_side)
 );

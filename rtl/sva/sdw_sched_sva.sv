@@ -1,5 +1,5 @@
 // =============================================================================
-// sdw_sched_sva.sv : level pipeline pass and record checks
+// sdw_sched_sva.sv : level pipeline passes, stops and slide progress
 // =============================================================================
 
 module sdw_sched_sva
@@ -7,42 +7,45 @@ module sdw_sched_sva
 #(
     parameter int unsigned NumContexts = 8,
     parameter int unsigned MaxPerSide  = 4,
-    parameter int unsigned HeldEntries = 16
+    parameter int unsigned WaitFreeW   = 6,
+    parameter int unsigned TotalW      = 14
 ) (
     // The checker reads only some fields of the shared records
     // verilator lint_off UNUSEDSIGNAL
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         phase_odd_q,
-    input logic                         ordtab_sched_valid_s3,
-    input logic                         sched_ladder_sel_valid_s2,
-    input logic                         sched_ladder_op_valid_s3,
-    input ladder_op_t                   sched_ladder_op_s3,
-    input logic                         refill_sel_valid,
-    input logic                         refill_op_valid,
-    input logic                         valid_s5,
-    input logic                         late_s5,
-    input logic                         valid_s6,
-    input logic                         park_valid,
-    input logic                         sched_egress_valid_s6,
-    input logic                         ingress_sched_start_s0,
-    input logic       [   NumBooks-1:0] sched_ingress_block,
-    input book_t                        ingress_sched_book_s0,
-    input logic       [            1:0] held_write,
-    input logic       [            1:0] held_in_ladder,
-    input logic       [            1:0] held_needed,
-    input logic       [            1:0] held_found,
-    input logic       [HeldEntries-1:0] held_valid,
-    input logic       [HeldEntries-1:0] held_load,
-    input logic       [HeldEntries-1:0] held_enabled,
-    input logic       [HeldEntries-1:0] held_ready,
-    input logic                         engine_idle,
-    input logic                         park_push,
-    input logic       [            4:0] park_fill,
-    input logic                         sched_deep_find_valid_f0,
-    input logic       [NumContexts-1:0] refill_active,
-    input logic       [NumContexts-1:0] refill_head,
-    input book_side_t [NumContexts-1:0] refill_side
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      phase_odd_q,
+    input logic                                      event_pass_s3,
+    input event_t                                    ev_s3,
+    input logic                                      ordtab_sched_valid_s3,
+    input logic                                      replay_valid_q,
+    input logic                                      new_stop_s3,
+    input logic                                      replay_stop_s3,
+    input logic                                      wait_push_valid,
+    input logic                                      wait_pop,
+    input logic       [   WaitFreeW-1:0]             wait_free,
+    input logic                                      sched_ladder_op_valid_s3,
+    input ladder_op_t                                sched_ladder_op_s3,
+    input logic                                      refill_sel_valid,
+    input logic                                      refill_op_valid,
+    input logic                                      valid_s5,
+    input logic                                      late_s5,
+    input logic                                      valid_s6,
+    input logic                                      sched_egress_valid_s6,
+    input logic                                      ingress_sched_start_s0,
+    input logic       [    NumBooks-1:0]             sched_ingress_block,
+    input book_t                                     ingress_sched_book_s0,
+    input logic       [    NumBooks-1:0]             book_stop,
+    input logic       [NumBookSides-1:0]             side_running,
+    input logic                                      move_ovf_issue,
+    input book_side_t                                move_ovf_side,
+    input logic                                      move_start_valid,
+    input book_side_t                                move_start_side,
+    input logic       [NumBookSides-1:0][TotalW-1:0] side_total,
+    input logic                                      sched_deep_find_valid_f0,
+    input logic       [ NumContexts-1:0]             refill_active,
+    input logic       [ NumContexts-1:0]             refill_head,
+    input book_side_t [ NumContexts-1:0]             refill_side
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -50,13 +53,11 @@ module sdw_sched_sva
   // Ladder passes
   // ---------------------------------------------------------------------------
   event_pass_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) ordtab_sched_valid_s3 |-> phase_odd_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ordtab_sched_valid_s3 || replay_valid_q) |-> phase_odd_q);
 
   append_pass_even :
   assert property (@(posedge clk) disable iff (!rst_n) refill_op_valid |-> !phase_odd_q);
-
-  one_pass_per_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ordtab_sched_valid_s3 && refill_op_valid));
 
   pass_kind_matches_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,125 +103,141 @@ module sdw_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n) &side_head_ok);
 
   // ---------------------------------------------------------------------------
-  // One done bundle per event
+  // One record per pass
   // ---------------------------------------------------------------------------
-  logic [4:0] outstanding_q;
+  logic [2:0] outstanding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + 5'(ordtab_sched_valid_s3) - 5'(sched_egress_valid_s6);
+      outstanding_q <= outstanding_q + 3'(event_pass_s3) - 3'(sched_egress_valid_s6);
     end
   end
 
-  done_after_event :
+  record_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_egress_valid_s6 |-> (outstanding_q != '0));
 
-  // Parked records add to the three in the pipeline
   outstanding_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 5'd19);
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding_q <= 3'd3);
 
   record_in_time :
-  assert property (@(posedge clk) disable iff (!rst_n) ordtab_sched_valid_s3 |-> ##2 valid_s5);
+  assert property (@(posedge clk) disable iff (!rst_n) event_pass_s3 |-> ##2 valid_s5);
 
   late_record_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) (valid_s5 && late_s5) |=> valid_s6);
 
-  late_record_next :
-  assert property (@(posedge clk) disable iff (!rst_n) valid_s6 |-> park_valid);
+  // ---------------------------------------------------------------------------
+  // Stops and the wait buffer
+  // ---------------------------------------------------------------------------
+  // An event of a stopped book never passes S+3, so it changes no ladder,
+  // store or counter while its book's slide is pending or running
+  no_pass_of_stopped_book :
+  assert property (@(posedge clk) disable iff (!rst_n) event_pass_s3 |-> !book_stop[ev_s3.book]);
 
-  // ---------------------------------------------------------------------------
-  // Slides
-  // ---------------------------------------------------------------------------
+  every_event_passes_or_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ordtab_sched_valid_s3 || replay_valid_q) |-> (event_pass_s3 || wait_push_valid));
+
+  one_push_per_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(new_stop_s3 && replay_stop_s3));
+
+  wait_never_overflows :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_push_valid |-> (wait_free != '0));
+
+  pop_in_even_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_pop |-> !phase_odd_q);
+
   no_start_of_blocked_book :
   assert property (@(posedge clk) disable iff (!rst_n)
     ingress_sched_start_s0 |-> !sched_ingress_block[ingress_sched_book_s0]);
 
-  held_write_in_ladder :
-  assert property (@(posedge clk) disable iff (!rst_n) &(~held_write | held_in_ladder));
-
-  held_buffer_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) &(~held_needed | held_found));
+  // The OVF_LEVEL high water samples a book's counts in S+7 of each record,
+  // which holds only while no engine op of its slide is issued before S+5
+  engine_op_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_ovf_issue |-> side_running[move_ovf_side] ||
+                       (move_start_valid && (move_start_side == move_ovf_side)));
 
   // ---------------------------------------------------------------------------
-  // Held-write wait bound
+  // Slide progress
   // ---------------------------------------------------------------------------
-  // An entry whose key has a store under its side's anchor leaves the buffer
-  // within HeldWaitMax cycles in which its side may drain and no slide
-  // context moves levels. The engine keeps priority on slot B and on the
-  // overflow port, so cycles of a move do not count.
-  localparam int unsigned HeldWaitMax = 64;
-  localparam int unsigned AgeW = $clog2(HeldWaitMax + 2);
+  // A running slide ends within a bound of its side's live level count at
+  // the start, which covers every level it can move, so a stalled engine
+  // fails here
+  localparam int unsigned RunBase = 64;
+  localparam int unsigned RunPerLevel = 16;
+  localparam int unsigned RunW = TotalW + 6;
 
-  logic [HeldEntries-1:0][AgeW-1:0] held_age_q;
-  logic [HeldEntries-1:0]           held_age_ok;
+  logic [NumBookSides-1:0][RunW-1:0] run_age_q;
+  logic [NumBookSides-1:0][RunW-1:0] run_limit_q;
+  logic [NumBookSides-1:0]           run_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_age_q <= '0;
+      run_age_q   <= '0;
+      run_limit_q <= '0;
     end else begin
-      for (int e = 0; e < HeldEntries; e++) begin
-        if (!held_valid[e] || held_load[e]) begin
-          held_age_q[e] <= '0;
-        end else if (held_enabled[e] && engine_idle && held_ready[e] &&
-                     (held_age_q[e] != AgeW'(HeldWaitMax + 1))) begin
-          held_age_q[e] <= held_age_q[e] + 1'b1;
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (!side_running[s]) begin
+          run_age_q[s]   <= '0;
+          run_limit_q[s] <= RunW'(RunBase) + RunW'(RunPerLevel) * RunW'(side_total[s]);
+        end else begin
+          run_age_q[s] <= run_age_q[s] + 1'b1;
         end
       end
     end
   end
 
   always_comb begin
-    for (int e = 0; e < HeldEntries; e++) begin
-      held_age_ok[e] = !held_valid[e] || (held_age_q[e] <= AgeW'(HeldWaitMax));
+    for (int s = 0; s < NumBookSides; s++) begin
+      run_ok[s] = !side_running[s] || (run_age_q[s] <= run_limit_q[s]);
     end
   end
 
-  held_wait_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) &held_age_ok);
-
-  park_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> (park_fill < 5'd16));
-
+  slide_ends_in_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) &run_ok);
 
 endmodule
 
 bind sdw_sched sdw_sched_sva #(
     .NumContexts(NumContexts),
-    .HeldEntries(HeldEntries)
+    .WaitFreeW  (WaitFreeW),
+    .TotalW     (sdw_sched_pkg::TotalW)
 ) u_sdw_sched_sva (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .phase_odd_q              (phase_odd_q),
-    .ordtab_sched_valid_s3    (ordtab_sched_valid_s3),
-    .sched_ladder_sel_valid_s2(sched_ladder_sel_valid_s2),
-    .sched_ladder_op_valid_s3 (sched_ladder_op_valid_s3),
-    .sched_ladder_op_s3       (sched_ladder_op_s3),
-    .refill_sel_valid         (refill_sel_valid),
-    .refill_op_valid          (refill_op_valid),
-    .valid_s5                 (valid_s5),
-    .late_s5                  (late_s5),
-    .valid_s6                 (valid_s6),
-    .park_valid               (park_valid),
-    .sched_egress_valid_s6    (sched_egress_valid_s6),
-    .ingress_sched_start_s0   (ingress_sched_start_s0),
-    .sched_ingress_block      (sched_ingress_block),
-    .ingress_sched_book_s0    (ingress_sched_book_s0),
-    .held_write               ({valid_s4 && held1_s4, valid_s4 && held0_s4}),
-    .held_in_ladder           ({result_s4.change1.in_ladder, result_s4.change0.in_ladder}),
-    .held_needed              (u_held.new_needed),
-    .held_found               (u_held.new_found),
-    .held_valid               (u_held.entry_valid_q),
-    .held_load                (u_held.load),
-    .held_enabled             (u_held.entry_enabled),
-    .held_ready               (u_held.drainable_q | u_held.spillable_q | u_held.droppable_q),
-    .engine_idle              (!(|side_moving)),
-    .park_push                (u_park.push),
-    .park_fill                (u_park.fill_q),
-    .sched_deep_find_valid_f0 (sched_deep_find_valid_f0),
-    .refill_active            (u_refill.ctx_active),
-    .refill_head              (u_refill.head_flags),
-    .refill_side              (u_refill.side_flags)
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .phase_odd_q             (phase_odd_q),
+    .event_pass_s3           (event_pass_s3),
+    .ev_s3                   (ev_s3),
+    .ordtab_sched_valid_s3   (ordtab_sched_valid_s3),
+    .replay_valid_q          (replay_valid_q),
+    .new_stop_s3             (new_stop_s3),
+    .replay_stop_s3          (replay_stop_s3),
+    .wait_push_valid         (wait_push_valid),
+    .wait_pop                (wait_pop),
+    .wait_free               (wait_free),
+    .sched_ladder_op_valid_s3(sched_ladder_op_valid_s3),
+    .sched_ladder_op_s3      (sched_ladder_op_s3),
+    .refill_sel_valid        (refill_sel_valid),
+    .refill_op_valid         (refill_op_valid),
+    .valid_s5                (valid_s5),
+    .late_s5                 (late_s5),
+    .valid_s6                (valid_s6),
+    .sched_egress_valid_s6   (sched_egress_valid_s6),
+    .ingress_sched_start_s0  (ingress_sched_start_s0),
+    .sched_ingress_block     (sched_ingress_block),
+    .ingress_sched_book_s0   (ingress_sched_book_s0),
+    .book_stop               (book_stop),
+    .side_running            (side_moving),
+    .move_ovf_issue          (move_ovf_valid && move_ovf_ready),
+    .move_ovf_side           (move_ovf_op.book_side),
+    .move_start_valid        (move_start_valid),
+    .move_start_side         (move_start_side),
+    .side_total              (total_q),
+    .sched_deep_find_valid_f0(sched_deep_find_valid_f0),
+    .refill_active           (u_refill.ctx_active),
+    .refill_head             (u_refill.head_flags),
+    .refill_side             (u_refill.side_flags)
 );

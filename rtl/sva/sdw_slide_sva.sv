@@ -16,7 +16,8 @@ module sdw_slide_sva
     input logic       [NumBookSides-1:0]            anchor_valid,
     input key_t       [NumBookSides-1:0]            anchor_key,
     input logic       [NumBookSides-1:0]            side_busy,
-    input logic       [             6:0]            start_history,
+    input logic       [             2:0]            start_history,
+    input logic       [             3:0]            pass_history,
     input logic       [NumBookSides-1:0][OvfIdxW:0] ovf_levels
     // verilator lint_on UNUSEDSIGNAL
 );
@@ -37,7 +38,8 @@ module sdw_slide_sva
     end
   end
 
-  assign quiet = (start_history == '0) && (op_history_q == '0) && !ovf_op_valid;
+  assign quiet = (start_history == '0) && (pass_history == '0) && (op_history_q == '0) &&
+                 !ovf_op_valid;
 
   // ---------------------------------------------------------------------------
   // Every overflow level lies deeper than its side's window
@@ -79,5 +81,6 @@ bind sdw_top sdw_slide_sva u_sdw_slide_sva (
     .anchor_key   (u_sched.anchor_key_q),
     .side_busy    (sched_snap_side_busy),
     .start_history(u_sched.start_history_q),
+    .pass_history (u_sched.pass_history),
     .ovf_levels   (u_sched.ovf_levels_packed)
 );

@@ -16,20 +16,14 @@ int     flow_late [NumBooks];
 always @(posedge clk) begin
   if (rst_n) begin
     int held_now;
-    if (u_sched.valid_s4) begin
-      for (int c = 0; c < 2; c++) begin
-        if (u_sched.moving_s4[c] && (c == 0 ? u_sched.change0_s4.valid : u_sched.change1_s4.valid))
-          flow_moving++;
-        if (u_sched.defer_s4[c]) flow_deferred++;
-        if (u_sched.patch_s4[c]) flow_parked++;
-      end
-      if (u_sched.moving_s4[0] && u_sched.held0_s4) flow_held++;
-      if (u_sched.moving_s4[1] && u_sched.held1_s4) flow_held++;
+    // Events of a sliding book are stopped and wait in the buffer
+    if (u_sched.wait_push_valid && !u_sched.wait_push_front) begin
+      flow_moving++;
+      flow_deferred++;
+      flow_parked++;
     end
-    for (int w = 0; w < 2; w++) begin
-      if (u_sched.u_held.new_needed[w] && !u_sched.u_held.new_found[w]) flow_held_lost++;
-    end
-    held_now = $countones(u_sched.u_held.entry_valid_q);
+    if (u_sched.wait_push_valid && (u_sched.wait_free == '0)) flow_held_lost++;
+    held_now = int'(u_sched.WaitDepth) - int'(u_sched.wait_free);
     if (held_now > flow_held_peak) flow_held_peak = held_now;
   end
 end
@@ -189,7 +183,7 @@ task automatic flow_held_many();
   wait_settled(60);
   flow_expect(flow_held_lost == lost_before,
               $sformatf("%0d held writes lost during a long spill", flow_held_lost - lost_before));
-  $display("flow: held-write buffer peak %0d entries during the long spill", flow_held_peak);
+  $display("flow: wait buffer peak %0d entries during the long spill", flow_held_peak);
   for (int b = 1; b < 13; b++) check_ladder(2 * b + 1, "flow held many");
   check_ladder(0, "flow held many spill");
   for (int b = 1; b < 13; b++) flow_drain(b, 1, 10);

@@ -32,6 +32,7 @@ module tb_levelpipe;
   event_done_t                       sched_egress_done_s6;
   stale_req_t                        sched_ingress_stale;
   logic                              sched_regs_refill;
+  logic [OvfIdxW:0]                  record_high_water;
   logic                              ingress_sched_start_s0;
   logic [NumBooks-1:0]               sched_ingress_block;
   logic                              sched_regs_slide;
@@ -41,6 +42,10 @@ module tb_levelpipe;
   logic                              sum_clear_valid;
   book_side_t                        sum_clear_side;
   leaf_bits_t                        sum_clear_mask;
+  logic                              leaf_valid;
+  book_side_t                        leaf_side;
+  leaf_word_t [1:0]                  leaf_word;
+  leaf_bits_t [1:0]                  leaf_bits_r1;
   logic                              find_first;
   logic                              ovf_op_valid;
   ovf_op_t                           ovf_op;
@@ -128,6 +133,10 @@ module tb_levelpipe;
     .sched_deep_clear_valid       (sum_clear_valid),
     .sched_deep_clear_side        (sum_clear_side),
     .sched_deep_clear_mask        (sum_clear_mask),
+    .sched_deep_leaf_valid        (leaf_valid),
+    .sched_deep_leaf_side         (leaf_side),
+    .sched_deep_leaf_word         (leaf_word),
+    .deep_sched_leaf_bits_r1      (leaf_bits_r1),
     .sched_deep_find_valid_f0     (find_valid),
     .sched_deep_find_tag_f0       (find_tag),
     .sched_deep_find_side_f0      (find_side),
@@ -158,6 +167,7 @@ module tb_levelpipe;
     .sched_egress_done_s6         (sched_egress_done_s6),
     .sched_ingress_stale          (sched_ingress_stale),
     .sched_regs_refill            (sched_regs_refill),
+    .sched_regs_ovf_high_water    (record_high_water),
     .sched_regs_slide             (sched_regs_slide),
     .sched_regs_slide_side        (sched_regs_slide_side),
     .sched_snap_side_busy         (sched_snap_side_busy),
@@ -225,6 +235,10 @@ module tb_levelpipe;
     .sched_deep_clear_valid       (sum_clear_valid),
     .sched_deep_clear_side        (sum_clear_side),
     .sched_deep_clear_mask        (sum_clear_mask),
+    .sched_deep_leaf_valid        (leaf_valid),
+    .sched_deep_leaf_side         (leaf_side),
+    .sched_deep_leaf_word         (leaf_word),
+    .deep_sched_leaf_bits_r1      (leaf_bits_r1),
     .sched_deep_find_valid_f0     (find_valid),
     .sched_deep_find_tag_f0       (find_tag),
     .sched_deep_find_side_f0      (find_side),
@@ -491,7 +505,7 @@ module tb_levelpipe;
     end else begin
       for (int s = 0; s < NumBookSides; s++) begin
         int took;
-        if (u_sched.u_slide.slow_s6 && u_sched.u_slide.side_s6 == book_side_t'(s) &&
+        if (u_sched.u_slide.moving && u_sched.u_slide.side == book_side_t'(s) &&
             !engine_running[s]) begin
           engine_running[s] = 1;
           engine_start[s]   = cycle;
@@ -502,8 +516,8 @@ module tb_levelpipe;
              (ovf_result.kind == OvfTake && ovf_result.num_levels != 0))) begin
           engine_levels[s]++;
         end
-        if (engine_running[s] && !u_sched.u_move.pending_q[s] &&
-            !(u_sched.u_slide.slow_s6 && u_sched.u_slide.side_s6 == book_side_t'(s))) begin
+        if (engine_running[s] && !u_sched.side_pending[s] && !u_sched.side_moving[s] &&
+            !(u_sched.u_slide.moving && u_sched.u_slide.side == book_side_t'(s))) begin
           engine_running[s] = 0;
           engine_slides++;
           took = int'(cycle - engine_start[s]);
