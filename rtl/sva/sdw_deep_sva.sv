@@ -17,6 +17,7 @@ module sdw_deep_sva (
     input logic sched_deep_a_clear_s4,
     input logic sched_deep_b_valid_s4,
     input logic sched_deep_find_valid_f0,
+    input logic sched_deep_leaf_valid,
     input logic deep_sched_read_grant,
     input logic sched_deep_read_valid
 );
@@ -48,6 +49,14 @@ module sdw_deep_sva (
     find_leaf_read_f1 |-> !((sched_deep_a_valid_s4 && !sched_deep_a_clear_s4) ||
                             sched_deep_b_valid_s4));
 
+  // The engine reads both replicas in an odd cycle, after holding find-next
+  // off in the even cycle before
+  engine_leaf_read_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_deep_leaf_valid |-> !find_leaf_read_f1 &&
+                              !((sched_deep_a_valid_s4 && !sched_deep_a_clear_s4) ||
+                                sched_deep_b_valid_s4));
+
   search_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_deep_find_valid_f0 |=> !sched_deep_find_valid_f0);
@@ -69,6 +78,7 @@ bind sdw_deep sdw_deep_sva u_sdw_deep_sva (
     .sched_deep_a_clear_s4   (sched_deep_a_clear_s4),
     .sched_deep_b_valid_s4   (sched_deep_b_valid_s4),
     .sched_deep_find_valid_f0(sched_deep_find_valid_f0),
+    .sched_deep_leaf_valid   (sched_deep_leaf_valid),
     .deep_sched_read_grant   (deep_sched_read_grant),
     .sched_deep_read_valid   (sched_deep_read_valid)
 );

@@ -1,110 +1,137 @@
 // =============================================================================
-// sdw_move_ctx_sva.sv : slide context ports and queues
+// sdw_move_ctx_sva.sv : slide context order and queue bounds
 // =============================================================================
 
 module sdw_move_ctx_sva
   import sdw_pkg::*;
 (
-    // The checker reads only some fields of the shared records
-    // verilator lint_off UNUSEDSIGNAL
-    input logic              clk,
-    input logic              rst_n,
-    input logic              ctx_move_moving,
-    input logic              move_ctx_book_storing,
-    input logic              ctx_move_read_valid,
-    input logic              ctx_move_ovf_valid,
-    input logic              ctx_move_write_valid,
-    input logic              ctx_move_clear_valid,
-    input logic              ctx_move_switch_valid,
-    input logic              move_ctx_switch_ready,
-    input logic              spill_result,
-    input ovf_result_t       move_ctx_ovf_result,
-    input logic              move_ctx_read_valid_r1,
-    input logic              move_ctx_ovf_result_valid,
-    input logic        [2:0] read_index_q,
-    input logic        [2:0] return_index_q,
-    input logic        [2:0] insert_index_q,
-    input logic        [2:0] batch_num_q,
-    input logic        [2:0] inserts_open_q,
-    input logic        [2:0] takes_open_q,
-    input logic        [2:0] restore_count_q,
-    input logic        [3:0] state_q
-    // verilator lint_on UNUSEDSIGNAL
+    input logic             clk,
+    input logic             rst_n,
+    input logic             busy_q,
+    input logic             better_q,
+    input logic             cleared_q,
+    input logic             move_ctx_start,
+    input logic             ctx_move_leaf_valid,
+    input logic             ctx_move_read_valid,
+    input logic             ctx_move_ovf_valid,
+    input logic             ctx_move_write_valid,
+    input logic             ctx_move_clear_valid,
+    input logic             ctx_move_done_valid,
+    input logic             move_ctx_leaf_grant,
+    input logic             move_ctx_leaf_return,
+    input logic             move_ctx_read_grant,
+    input logic             move_ctx_read_return,
+    input count_t           move_ctx_read_count,
+    input logic             move_ctx_ovf_return,
+    input logic             move_ctx_write_grant,
+    input logic             move_ctx_clear_grant,
+    input logic             move_ctx_done_grant,
+    input logic             restore_write,
+    input leaf_bits_t       word_mask_q,
+    input logic       [1:0] leaf_open_q,
+    input logic       [2:0] queue_count_q,
+    input logic             read_open_q,
+    input logic       [2:0] slot_count_q,
+    input logic       [2:0] ops_open_q
 );
 
-  localparam logic [2:0] Batch = 3'd4;
-  localparam logic [3:0] StateInsertWait = 4'd6;
-  localparam logic [3:0] StateEvictWait = 4'd8;
+  localparam logic [2:0] Depth = 3'd4;
 
   // ---------------------------------------------------------------------------
-  // The sliding book is still
+  // Requests only while the context holds a side
   // ---------------------------------------------------------------------------
-  // Every store and overflow access of a slide comes after the last write of
-  // its book's events and before the book's next event starts
-  book_still_while_moving :
-  assert property (@(posedge clk) disable iff (!rst_n) ctx_move_moving |-> !move_ctx_book_storing);
-
-  access_only_while_moving :
+  request_while_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctx_move_read_valid || ctx_move_ovf_valid || ctx_move_write_valid || ctx_move_clear_valid)
-      |-> ctx_move_moving);
+    (ctx_move_leaf_valid || ctx_move_read_valid || ctx_move_ovf_valid || ctx_move_write_valid ||
+     ctx_move_clear_valid || ctx_move_done_valid) |-> busy_q);
+
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_start |-> !busy_q);
 
   // ---------------------------------------------------------------------------
-  // Batch and queue bounds
+  // Order against the trigger's own writes
   // ---------------------------------------------------------------------------
-  batch_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (batch_num_q <= Batch) && (insert_index_q <= return_index_q) &&
-    (return_index_q <= read_index_q) && (read_index_q <= batch_num_q));
+  // The trigger's slot B write updates the summary in S+6, so the clear of
+  // the moving words comes in S+7 at the earliest
+  clear_after_trigger :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_start |=> !move_ctx_clear_grant);
 
-  read_returns_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    move_ctx_read_valid_r1 |-> return_index_q < read_index_q);
+  // Every store write lands in words whose summary bit was cleared first
+  write_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_write_grant |-> cleared_q);
 
-  // A result comes only for an op the context has open
-  result_has_op :
+  // The trigger's level shares its slot with a leaving level, so it waits
+  // for the last level read of the spill
+  trigger_write_after_reads :
   assert property (@(posedge clk) disable iff (!rst_n)
-    move_ctx_ovf_result_valid |->
-      (inserts_open_q != '0) || (takes_open_q != '0) ||
-      (state_q == StateInsertWait) || (state_q == StateEvictWait));
+    (move_ctx_write_grant && !restore_write) |->
+      (word_mask_q == '0) && (leaf_open_q == '0) && (queue_count_q == '0));
+
+  // A leaving level read through its leaf bit is never empty
+  spilled_level_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (move_ctx_read_return && better_q) |-> (move_ctx_read_count != '0));
+
+  // ---------------------------------------------------------------------------
+  // Returns and bounds
+  // ---------------------------------------------------------------------------
+  leaf_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_ctx_leaf_return |-> (leaf_open_q != '0));
+
+  read_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_read_return |-> read_open_q);
+
+  read_returns_next :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_read_grant |=> move_ctx_read_return);
+
+  ovf_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_ovf_return |-> (ops_open_q != '0));
+
+  leaf_grant_with_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    move_ctx_leaf_grant |-> ctx_move_leaf_valid && (queue_count_q <= 3'd2));
 
   queues_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (inserts_open_q <= Batch) && ((takes_open_q + restore_count_q) <= Batch));
-
-  // Overlapped inserts run only while the store has room, so none finds it full
-  spill_never_full :
-  assert property (@(posedge clk) disable iff (!rst_n) spill_result |-> !move_ctx_ovf_result.full);
+    (queue_count_q <= Depth) && (slot_count_q <= Depth) && (ops_open_q <= Depth));
 
   // The anchor switches only once every level of the slide has moved
   switch_after_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (ctx_move_switch_valid && move_ctx_switch_ready) |->
-      (inserts_open_q == '0) && (takes_open_q == '0) && (restore_count_q == '0));
+    move_ctx_done_grant |->
+      cleared_q && (word_mask_q == '0) && (leaf_open_q == '0) && (queue_count_q == '0) &&
+      !read_open_q && (slot_count_q == '0) && (ops_open_q == '0));
 
 endmodule
 
 bind sdw_sched_move_ctx sdw_move_ctx_sva u_sdw_move_ctx_sva (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .ctx_move_moving          (ctx_move_moving),
-    .move_ctx_book_storing    (move_ctx_book_storing),
-    .ctx_move_read_valid      (ctx_move_read_valid),
-    .ctx_move_ovf_valid       (ctx_move_ovf_valid),
-    .ctx_move_write_valid     (ctx_move_write_valid),
-    .ctx_move_clear_valid     (ctx_move_clear_valid),
-    .ctx_move_switch_valid    (ctx_move_switch_valid),
-    .move_ctx_switch_ready    (move_ctx_switch_ready),
-    .spill_result             (spill_result),
-    .move_ctx_ovf_result      (move_ctx_ovf_result),
-    .move_ctx_read_valid_r1   (move_ctx_read_valid_r1),
-    .move_ctx_ovf_result_valid(move_ctx_ovf_result_valid),
-    .read_index_q             (read_index_q),
-    .return_index_q           (return_index_q),
-    .insert_index_q           (insert_index_q),
-    .batch_num_q              (batch_num_q),
-    .inserts_open_q           (inserts_open_q),
-    .takes_open_q             (takes_open_q),
-    .restore_count_q          (restore_count_q),
-    .state_q                  (state_q)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .busy_q              (busy_q),
+    .better_q            (better_q),
+    .cleared_q           (cleared_q),
+    .move_ctx_start      (move_ctx_start),
+    .ctx_move_leaf_valid (ctx_move_leaf_valid),
+    .ctx_move_read_valid (ctx_move_read_valid),
+    .ctx_move_ovf_valid  (ctx_move_ovf_valid),
+    .ctx_move_write_valid(ctx_move_write_valid),
+    .ctx_move_clear_valid(ctx_move_clear_valid),
+    .ctx_move_done_valid (ctx_move_done_valid),
+    .move_ctx_leaf_grant (move_ctx_leaf_grant),
+    .move_ctx_leaf_return(move_ctx_leaf_return),
+    .move_ctx_read_grant (move_ctx_read_grant),
+    .move_ctx_read_return(move_ctx_read_return),
+    .move_ctx_read_count (move_ctx_read_count),
+    .move_ctx_ovf_return (move_ctx_ovf_return),
+    .move_ctx_write_grant(move_ctx_write_grant),
+    .move_ctx_clear_grant(move_ctx_clear_grant),
+    .move_ctx_done_grant (move_ctx_done_grant),
+    .restore_write       (restore_write),
+    .word_mask_q         (word_mask_q),
+    .leaf_open_q         (leaf_open_q),
+    .queue_count_q       (queue_count_q),
+    .read_open_q         (read_open_q),
+    .slot_count_q        (slot_count_q),
+    .ops_open_q          (ops_open_q)
 );

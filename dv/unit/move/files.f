@@ -8,4 +8,6 @@ rtl/sdw_sched_move_ctx.sv
 rtl/sdw_sched_move.sv
 rtl/sva/sdw_deep_sva.sv
 rtl/sva/sdw_ovf_sva.sv
+rtl/sva/sdw_move_ctx_sva.sv
+rtl/sva/sdw_move_sva.sv
 dv/unit/move/tb_move.sv
