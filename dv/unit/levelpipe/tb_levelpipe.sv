@@ -1335,7 +1335,7 @@ module tb_levelpipe;
     if (!rst_n || sched_egress_valid_s6 || ovf_result.valid) begin
       stall_cycles = 0;
     end else if (pending.size() != 0 || staged_valid || expected.size() != 0 ||
-                 u_sched.u_move.pending_q != '0 || (|u_sched.u_move.ctx_busy)) begin
+                 u_sched.side_pending != '0 || (|u_sched.u_move.ctx_busy)) begin
       stall_cycles++;
       if (stall_cycles > stall_longest) stall_longest = stall_cycles;
       if (stall_cycles >= StallLimit) begin
