@@ -110,12 +110,16 @@ An event that takes a ladder level reads the store at most once, because the
 ladder supplies the old value of its ladder level. A modify that moves its
 level below the ladder reads only in *S* + 5, so its *S* + 4 cycle leaves both
 banks to the refill, and every level taken comes with one free read cycle.
-When all keys fall in one bank, that cycle is the only one the refill gets, so
-refill reads keep pace with such a stream but cannot catch up a backlog until
-it pauses. Only events that read in both cycles, such as modifies whose old
-and new levels both lie below the ladder, can keep one bank busy in every
-cycle. They take no ladder level, but they hold off a refill whose unread
-levels all lie in that bank for as long as they last.
+Events that read in both cycles, such as modifies whose old and new levels
+both lie below the ladder, can keep one bank busy in every cycle. A refill
+read that has been refused for 4 cycles in a row therefore becomes urgent,
+so the move engine gives way to it, and it raises ``refill_sched_hold_start``
+for 2 cycles. The scheduler then starts no event in the start slot that the
+hold covers, which leaves both banks free in *S* + 4 and *S* + 5 of that slot.
+A refill read is never refused for more than 15 cycles in a row, which the
+refill checker asserts (``refill_read_wait_bounded``). The hold is raised at
+most once every 9 cycles, and it is the only backpressure that refills put on
+the input.
 
 Find-next reads two leaf words in *F* + 1: the word of the start key and the
 next word after it whose summary bit is set. It returns, in *F* + 3, the first
@@ -133,47 +137,68 @@ checks these rules against its own model.
 Find-next returns up to four occupied keys after a start key. They fill two
 contexts at once, the second starting after the first one's second key, or one
 context when no second context is free. Up to eight refill contexts are in
-flight, at most four per book side. Each event pass is applied to every
-context of its book side in the same cycle: a new level that falls before the
-found ones is inserted, a found level that empties is dropped, and a quantity
-change is added. A context holds up to four levels. When a fifth would enter,
-it keeps the best four and is capped at the first level it cannot hold. A
-search then follows from its last held level while the context drains, once
-the side's ladder holds fewer than 34 levels, so a cap never stops the refill
-of a side that keeps creating levels past its contexts. A full side leaves the
-spare contexts to other sides. A context is reissued only when its search key
-no longer equals the ladder's horizon, when its book is cleared, when it is
-evicted because all eight are busy, or when all its levels emptied while more
-may exist.
+flight, at most four per book side. A context holds up to four levels in
+slots of no fixed order, and every field of a slot or of the context is a
+register written under its own enable. The rank of each slot is found by
+comparing the six pairs of slot keys, so the first two levels (the next
+append), the best unread level of each bank and the deepest level come from
+one-hot selects rather than from a sorted list.
+
+Each event pass is applied to every context of its book side in the same
+cycle. A change at a slot's key is added to the slot, or to the changes that
+its outstanding read will miss, and a known level that empties frees its
+slot. A new level inside the context's range takes a free slot. When all four
+are taken, the new level replaces the deepest one if it is better and the
+context is capped at the level it could not keep. When the bitmap result
+arrives, the found keys take the slots, and of the levels created while the
+search was in flight only the best one is kept, while the context is capped at
+the second. A stream of new levels just past the horizon therefore still lets
+every search hand over at least one level. A search then follows from a
+capped context's last level while it drains, once the side's ladder holds
+fewer than 34 levels. A full side leaves the spare contexts to other sides. A
+context is reissued only when its search key no longer equals the ladder's
+horizon, when its book is cleared, when it is evicted because all eight are
+busy, or when all its levels emptied while more may exist.
+
+The commit of an event pass depends on the wrap flag of slot A, which leaves
+the level store late in the cycle. The contexts therefore take every pass
+that is not a clear at once, and the commit is registered. A pass that did not
+commit kills the contexts of its side in the next cycle and holds back that
+side's append in that cycle, so no level of a dropped event reaches the
+ladder.
 
 A context whose window search comes back exhausted while its side has overflow
 levels continues with an overflow search (OvfFind) after its own search key,
 which returns the next two overflow levels of the side with their quantities
 and counts. Overflow levels lie beyond every key of the window, so they follow
-the window levels of the context. The search is granted in a cycle that
-events, the move engine and held writes leave on the overflow port, and its
+the window levels of the context. Overflow searches are requested in even
+cycles only, so that every result lands in an even cycle, when no live pass
+is applied. They are granted in an even cycle that the second change of a
+modify, the move engine and held writes leave on the overflow port, and the
 result returns two cycles later. Searches of different contexts overlap, at
 most one per context. Each result is matched to the context granted two cycles
 before, and it is dropped when that context was killed or reissued in between.
 A request that has waited 4 cycles goes ahead of the move engine and held
-writes, so from then on it waits only for events and clears. The result holds
-every change that reached the overflow store before the grant, so the context
-drops the overflow changes it applied before the grant and ignores them until
-the result. A change that an event sends to the overflow store after the grant
-is applied to the found levels, either from the pass in the cycle after an
-even-cycle grant or by the pass in the cycle of the result. A context that
-continues from an overflow level searches the overflow store at once, without
-a window search. When an even-cycle result returns two levels and more may
-follow, and its context holds no other level, the next overflow search of the
-side is started in the same cycle from the second level, so one side can take
-two overflow levels every 4 cycles. A capped context of a side that holds
-overflow levels is not followed by a search. It drains first, and the next
-search then starts from the ladder's horizon. A context waiting for an
-overflow search, or ending on an overflow level, is cancelled when its side's
-anchor switches. A side starts no search in the cycle after the move engine
-ends, because the anchor register takes the engine's switch only then and a
-search against the old anchor would miss the levels that the slide has just
-restored. The append of an exhausted overflow search makes the horizon
+writes. If it is still refused, it raises ``refill_sched_hold_start`` as a
+read does, which frees the port in *S* + 3 and *S* + 4 of the held slot, so no
+overflow search waits more than 15 cycles (``refill_ovf_wait_bounded``).
+
+The overflow result holds every change that reached the overflow store before
+the grant, so a context waiting for it ignores overflow changes until the
+result. The overflow changes of the pass between the grant and the result are
+added to the found levels as they are merged, and a level that pass created
+caps the context. A context that continues from an overflow level searches the
+overflow store at once, without a window search. When a result returns two
+levels and more may follow, and its context holds no other level, the next
+overflow search of the side is started in the same cycle from the second level,
+so one side can take two overflow levels every 4 cycles. A capped context of a
+side that holds overflow levels is not followed by a search. It drains first,
+and the next search then starts from the ladder's horizon. A context waiting
+for an overflow search, or ending on an overflow level, is cancelled when its
+side's anchor switches. A side starts no search in the cycle after the move
+engine ends, because the anchor register takes the engine's switch only then
+and a search against the old anchor would miss the levels that the slide has
+just restored. The append of an exhausted overflow search makes the horizon
 infinite, so the ladder always holds the best 34 levels of both stores once
 its refills have settled.
 

@@ -184,6 +184,10 @@ module sdw_sched
   logic                          refill_op_valid;
   ladder_op_t                    refill_op;
   logic                          refill_pause;
+  logic                          refill_hold_start;
+  logic                          ovf_pick0_s3;
+  logic                          ovf_pick1_s3;
+  logic       [    NumBooks-1:0] block_books;
   logic       [NumBookSides-1:0] side_moving;
   logic       [NumBookSides-1:0] side_moving_q;
   logic                          refill_kill_valid;
@@ -228,7 +232,7 @@ module sdw_sched
       .sched_refill_event_side_s3   (event_side_s3),
       .sched_refill_change0_s3      (ordtab_sched_event_s3.change0),
       .sched_refill_change1_s3      (ordtab_sched_event_s3.change1),
-      .sched_refill_ovf_s3          ({ovf1_s3, ovf0_s3}),
+      .sched_refill_ovf_s3          ({ovf_pick1_s3, ovf_pick0_s3}),
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (ordtab_sched_event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
@@ -278,7 +282,8 @@ module sdw_sched
       .refill_sched_sel_book        (refill_sel_book),
       .refill_sched_op_valid        (refill_op_valid),
       .refill_sched_op              (refill_op),
-      .refill_regs_search           (sched_regs_refill)
+      .refill_regs_search           (sched_regs_refill),
+      .refill_sched_hold_start      (refill_hold_start)
   );
 
   // ---------------------------------------------------------------------------
@@ -360,8 +365,6 @@ module sdw_sched
   // The first change deeper than the window goes out in S+3, so its result
   // is back in S+5 with the slot A read. Only a modify with both changes
   // there needs the S+4 slot, and its record takes the late path.
-  logic          ovf_pick0_s3;
-  logic          ovf_pick1_s3;
   logic          ovf_event_s3;
   logic          ovf_clear_s3;
   logic          ovf_first1_s3;
@@ -1296,8 +1299,10 @@ module sdw_sched
       .park_block_book_parked   (book_parked),
       .block_sched_risk_any     (risk_any),
       .block_sched_risk_held    (risk_held),
-      .sched_ingress_block      (sched_ingress_block)
+      .sched_ingress_block      (block_books)
   );
+
+  assign sched_ingress_block = block_books | {NumBooks{refill_hold_start}};
 
   // ---------------------------------------------------------------------------
   // Events placed against a sliding side

@@ -9,7 +9,8 @@ module sdw_sched_refill
     parameter int unsigned CtxW        = $clog2(NumContexts),
     parameter int unsigned Entries     = 4,
     parameter int unsigned MaxPerSide  = 4,
-    parameter int unsigned OvfPatience = 4
+    parameter int unsigned OvfPatience = 4,
+    parameter int unsigned ReadPatience = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -82,7 +83,10 @@ module sdw_sched_refill
     output book_t      refill_sched_sel_book,
     output logic       refill_sched_op_valid,
     output ladder_op_t refill_sched_op,
-    output logic       refill_regs_search
+    output logic       refill_regs_search,
+
+    // Backpressure
+    output logic refill_sched_hold_start
 );
 
   // ---------------------------------------------------------------------------
@@ -148,21 +152,38 @@ module sdw_sched_refill
   // ---------------------------------------------------------------------------
   // Live event and last pass
   // ---------------------------------------------------------------------------
+  // The commit of a pass depends on a wrap flag that leaves the level store
+  // late in the cycle, so contexts take every pass at once and the commit is
+  // registered. A pass that did not commit kills the contexts of its side in
+  // the next cycle and holds back their append.
   assign live_pass = '{
-          valid: sched_refill_event_valid_s3 && sched_refill_event_commit_s3,
+          valid: sched_refill_event_valid_s3,
           side: sched_refill_event_side_s3,
           change0: sched_refill_change0_s3,
           change1: sched_refill_change1_s3,
           ovf: sched_refill_ovf_s3
       };
 
+  logic  last_commit_q;
+  pass_t last_seen_q;
+  logic  dropped;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_pass_q <= '0;
+      last_seen_q   <= '0;
+      last_commit_q <= 1'b0;
     end else if (sched_refill_phase_odd) begin
-      last_pass_q <= live_pass;
+      last_seen_q   <= live_pass;
+      last_commit_q <= sched_refill_event_commit_s3;
     end
   end
+
+  always_comb begin
+    last_pass_q       = last_seen_q;
+    last_pass_q.valid = last_seen_q.valid && last_commit_q;
+  end
+
+  assign dropped = !sched_refill_phase_odd && last_seen_q.valid && !last_commit_q;
 
   // ---------------------------------------------------------------------------
   // Find response
@@ -279,11 +300,6 @@ module sdw_sched_refill
   assign refill_deep_read_forward = !sched_refill_phase_odd;
   assign read_issue = read_found && deep_refill_read_grant;
 
-  // The next append of a side down to its visible levels reads ahead of the
-  // move engine, because a spill reads in every cycle it is granted.
-  assign refill_deep_read_urgent = read_found && !pred_alive[read_pick_ctx] &&
-      (ladder_refill_status[ctx_side[read_pick_ctx]].count < ladder_count_t'(LadderDepth - 1));
-
   always_ff @(posedge clk) begin
     if (read_issue) begin
       read_ctx_q <= read_pick_ctx;
@@ -355,7 +371,8 @@ module sdw_sched_refill
     append_exhausted = ctx_exhausted[append_ctx_q] && !ctx_cap_valid[append_ctx_q] &&
                        (ctx_entries[append_ctx_q] == 3'(append_num));
 
-    refill_sched_op_valid = append_pending_q && ctx_active[append_ctx_q];
+    refill_sched_op_valid = append_pending_q && ctx_active[append_ctx_q] &&
+                            !(dropped && (last_seen_q.side == append_side));
     refill_sched_op = '0;
     refill_sched_op.kind = LadAppend;
     refill_sched_op.book = append_side[BookSideW-1:1];
@@ -671,7 +688,9 @@ module sdw_sched_refill
     end
   end
 
-  assign refill_ovf_find_valid  = ovf_found;
+  // Searches start in even cycles only, so that every result lands in an
+  // even cycle, when no live pass meets the merge
+  assign refill_ovf_find_valid  = ovf_found && !sched_refill_phase_odd;
   assign refill_ovf_find_side   = ctx_side[ovf_ctx];
   assign refill_ovf_find_key    = ctx_search[ovf_ctx];
   assign refill_ovf_find_urgent = ovf_found && (ovf_age_q == OvfAgeW'(OvfPatience));
@@ -706,6 +725,67 @@ module sdw_sched_refill
   end
 
   // ---------------------------------------------------------------------------
+  // Bounded waits
+  // ---------------------------------------------------------------------------
+  // Events that read a bank in every cycle, or take every even cycle of the
+  // overflow port, would hold a refill off for as long as they last. A read
+  // or overflow search refused for its patience holds one event start, which
+  // frees both banks in S+4 and S+5 of that start and the overflow port in
+  // its S+3 and S+4. The hold lasts two cycles so that it covers exactly one
+  // even start cycle, and it is raised again only after a further patience.
+  localparam int unsigned ReadWaitW = $clog2(ReadPatience + 1);
+  localparam int unsigned HoldGap = 8;
+  localparam int unsigned HoldGapW = $clog2(HoldGap + 1);
+
+  logic [ReadWaitW-1:0] read_wait_q;
+  logic                 read_refused;
+  logic                 ovf_refused;
+  logic [ HoldGapW-1:0] hold_gap_q;
+  logic [          1:0] hold_q;
+  logic                 hold_raise;
+
+  assign read_refused = read_found && !deep_refill_read_grant;
+  assign ovf_refused  = refill_ovf_find_valid && !sched_refill_ovf_grant &&
+                        (ovf_age_q == OvfAgeW'(OvfPatience));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait_q <= '0;
+    end else if (!read_refused) begin
+      read_wait_q <= '0;
+    end else if (read_wait_q != ReadWaitW'(ReadPatience)) begin
+      read_wait_q <= read_wait_q + 1'b1;
+    end
+  end
+
+  assign hold_raise = (hold_gap_q == '0) &&
+                      ((read_refused && (read_wait_q == ReadWaitW'(ReadPatience))) || ovf_refused);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q     <= '0;
+      hold_gap_q <= '0;
+    end else begin
+      hold_q <= {hold_q[0], hold_raise};
+      if (hold_raise) begin
+        hold_gap_q <= HoldGapW'(HoldGap);
+      end else if (hold_gap_q != '0) begin
+        hold_gap_q <= hold_gap_q - 1'b1;
+      end
+    end
+  end
+
+  assign refill_sched_hold_start = |hold_q;
+
+  // The next append of a side down to its visible levels, and a read past its
+  // patience, go ahead of the move engine, which reads in every cycle it is
+  // granted during a spill
+  assign refill_deep_read_urgent = read_found &&
+      ((!pred_alive[read_pick_ctx] &&
+        (ladder_refill_status[ctx_side[read_pick_ctx]].count < ladder_count_t'(LadderDepth - 1))) ||
+       (read_wait_q == ReadWaitW'(ReadPatience)));
+
+  // ---------------------------------------------------------------------------
   // Context controls
   // ---------------------------------------------------------------------------
   always_comb begin
@@ -718,6 +798,7 @@ module sdw_sched_refill
       ctx_read_return[i]  = deep_refill_read_valid_r1 && (read_ctx_q == CtxW'(i)) &&
                             (deep_refill_read_side_r1 == ctx_side[i]);
       ctx_kill[i]         = head_dead[i] || (evict && (evict_ctx == CtxW'(i))) ||
+                            (dropped && (ctx_side[i] == last_seen_q.side)) ||
                             (sched_refill_clear_valid_s3 &&
                              (ctx_side[i][BookSideW-1:1] == sched_refill_clear_book_s3)) ||
                             (sched_refill_kill_valid && (ctx_side[i] == sched_refill_kill_side));

@@ -1,5 +1,5 @@
 // =============================================================================
-// sdw_sched_refill_ctx.sv : one refill context and its level list
+// sdw_sched_refill_ctx.sv : one refill context and its level slots
 // =============================================================================
 
 module sdw_sched_refill_ctx
@@ -99,571 +99,853 @@ module sdw_sched_refill_ctx
     output logic                        ctx_refill_bound_hit
 );
 
-  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned FoundW = 4;
 
-  // ---------------------------------------------------------------------------
-  // Context state
-  // ---------------------------------------------------------------------------
-  // An entry is a level after the search key. Found levels wait for their
-  // stored value, while levels created after the bitmap read are known at once.
-  typedef struct packed {
-    logic   valid;
-    key_t   key;
-    logic   ovf;
-    logic   known;
-    logic   issued;
-    qty_t   qty;
-    count_t count;
-    qty_t   acc_qty;
-    count_t acc_count;
-    qty_t   last_qty;
-    count_t last_count;
-  } entry_t;
+  typedef logic [Entries-1:0] slot_mask_t;
 
-  typedef entry_t [Entries-1:0] entry_list_t;
-
-  typedef struct packed {
-    logic            active;
-    logic            searching;
-    logic            formed;
-    book_side_t      side;
-    key_t            search;
-    logic            pred_valid;
-    logic [CtxW-1:0] pred;
-    logic            partner_valid;
-    logic [CtxW-1:0] partner;
-    logic            exhausted;
-    key_t            end_key;
-    logic            cap_valid;
-    key_t            cap_key;
-    logic            ovf_wait;
-    logic            ovf_sent;
-    logic            ovf_tail;
-    logic            bound_valid;
-    key_t            bound;
-    logic            bound_hit;
-    entry_list_t     entries;
-  } context_t;
-
-  typedef struct packed {
-    logic          valid;
-    book_side_t    side;
-    level_change_t change0;
-    level_change_t change1;
-    logic [1:0]    ovf;
-  } pass_t;
-
-  context_t ctx_q;
-  context_t ctx_data_q;
-  context_t ctx_next;
-  logic     active_q;
-  logic     searching_q;
-  pass_t    live_pass;
-  pass_t    last_pass;
-
-  assign live_pass = '{
-          valid: refill_ctx_live_valid,
-          side: refill_ctx_live_side,
-          change0: refill_ctx_live_change0,
-          change1: refill_ctx_live_change1,
-          ovf: refill_ctx_live_ovf
-      };
-  assign last_pass = '{
-          valid: refill_ctx_last_valid,
-          side: refill_ctx_last_side,
-          change0: refill_ctx_last_change0,
-          change1: refill_ctx_last_change1,
-          ovf: refill_ctx_last_ovf
-      };
-
-  always_comb begin
-    ctx_q           = ctx_data_q;
-    ctx_q.active    = active_q;
-    ctx_q.searching = searching_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // List helpers
-  // ---------------------------------------------------------------------------
-  // The helpers take whole contexts and entries and read only some fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic key_gt(input key_t a, input key_t b);
-    return $signed(a) > $signed(b);
+  function automatic logic key_lt(input key_t a, input key_t b);
+    return $signed(a) < $signed(b);
   endfunction
 
   function automatic count_t count_delta(input logic [1:0] dcount);
     return {{(CountW - 2) {dcount[1]}}, dcount};
   endfunction
 
-  function automatic logic in_region(input context_t ctx, input key_t key);
-    logic in_range;
-    in_range = key_gt(key, ctx.search);
-    if (ctx.formed && !ctx.exhausted && key_gt(key, ctx.end_key)) in_range = 1'b0;
-    if (ctx.cap_valid && !key_gt(ctx.cap_key, key)) in_range = 1'b0;
-    return in_range;
-  endfunction
+  // ---------------------------------------------------------------------------
+  // Context registers
+  // ---------------------------------------------------------------------------
+  logic                  active_q;
+  logic                  searching_q;
+  logic                  formed_q;
+  book_side_t            side_q;
+  key_t                  search_q;
+  logic                  pred_valid_q;
+  logic       [CtxW-1:0] pred_q;
+  logic                  partner_valid_q;
+  logic       [CtxW-1:0] partner_q;
+  logic                  exhausted_q;
+  key_t                  end_key_q;
+  logic                  cap_valid_q;
+  key_t                  cap_key_q;
+  logic                  ovf_wait_q;
+  logic                  ovf_sent_q;
+  logic                  ovf_tail_q;
+  logic                  bound_valid_q;
+  key_t                  bound_q;
+  logic                  bound_hit_q;
 
-  function automatic context_t lower_cap(input context_t ctx, input key_t key);
-    context_t result;
-    result = ctx;
-    if (!ctx.cap_valid || key_gt(ctx.cap_key, key)) begin
-      result.cap_valid = 1'b1;
-      result.cap_key   = key;
-      result.bound_hit = 1'b0;
-    end
-    return result;
-  endfunction
+  // Slots hold levels after the search key in no particular order. While a
+  // read is out, a slot's quantity and count hold the changes it misses.
+  slot_mask_t            slot_valid_q;
+  slot_mask_t            slot_known_q;
+  slot_mask_t            slot_issued_q;
+  slot_mask_t            slot_ovf_q;
+  key_t       [Entries-1:0] slot_key_q;
+  qty_t       [Entries-1:0] slot_qty_q;
+  count_t     [Entries-1:0] slot_count_q;
 
-  function automatic context_t insert_entry(input context_t ctx, input entry_t entry);
-    context_t result;
-    int       position;
-    result   = ctx;
-    position = 0;
-    for (int i = 0; i < Entries; i++) begin
-      if (ctx.entries[i].valid && key_gt(entry.key, ctx.entries[i].key)) position++;
-    end
-    if (position == Entries) begin
-      result = lower_cap(ctx, entry.key);
-    end else begin
-      if (ctx.entries[Entries-1].valid) begin
-        result = lower_cap(ctx, ctx.entries[Entries-1].key);
+  // ---------------------------------------------------------------------------
+  // Slot order
+  // ---------------------------------------------------------------------------
+  logic [Entries-1:0][Entries-1:0] slot_before;
+  logic [Entries-1:0][        1:0] slot_rank;
+  slot_mask_t                      slot_first;
+  slot_mask_t                      slot_second;
+  slot_mask_t                      slot_last;
+  logic [                     2:0] slot_total;
+
+  always_comb begin
+    for (int s = 0; s < Entries; s++) begin
+      for (int t = 0; t < Entries; t++) begin
+        slot_before[s][t] = slot_valid_q[s] && (s != t) && key_lt(slot_key_q[s], slot_key_q[t]);
       end
-      for (int i = Entries - 1; i > 0; i--) begin
-        if (i > position) result.entries[i] = ctx.entries[i-1];
-      end
-      result.entries[position] = entry;
     end
-    return result;
+    slot_total = '0;
+    for (int s = 0; s < Entries; s++) slot_total = slot_total + 3'(slot_valid_q[s]);
+    for (int s = 0; s < Entries; s++) begin
+      slot_rank[s] = '0;
+      for (int t = 0; t < Entries; t++) slot_rank[s] = slot_rank[s] + 2'(slot_before[t][s]);
+      slot_first[s]  = slot_valid_q[s] && (slot_rank[s] == 2'd0);
+      slot_second[s] = slot_valid_q[s] && (slot_rank[s] == 2'd1);
+      slot_last[s]   = slot_valid_q[s] && (3'(slot_rank[s]) == (slot_total - 3'd1));
+    end
+  end
+
+  // Best slot of a subset
+  function automatic slot_mask_t best_of(input slot_mask_t subset,
+                                         input logic [Entries-1:0][Entries-1:0] earlier);
+    slot_mask_t best;
+    for (int s = 0; s < Entries; s++) begin
+      best[s] = subset[s];
+      for (int t = 0; t < Entries; t++) begin
+        if (subset[t] && earlier[t][s]) best[s] = 1'b0;
+      end
+    end
+    return best;
   endfunction
 
-  function automatic context_t remove_entry(input context_t ctx, input int index);
-    context_t result;
-    result = ctx;
-    for (int i = 0; i < Entries; i++) begin
-      if (i >= index) begin
-        result.entries[i] = (i == Entries - 1) ? '0 : ctx.entries[i+1];
-      end
-    end
-    return result;
+  function automatic key_t key_of(input slot_mask_t pick, input key_t [Entries-1:0] keys);
+    key_t key;
+    key = '0;
+    for (int s = 0; s < Entries; s++) key = key | (keys[s] & {KeyW{pick[s]}});
+    return key;
   endfunction
 
-  // One level change of an event that passed while the context was live
-  // A change sent to the overflow store before the overflow search is part of
-  // the search result, so a context waiting for that search leaves it alone.
-  function automatic context_t apply_change(input context_t ctx, input level_change_t change,
-                                            input logic ovf);
-    context_t result;
-    entry_t   entry;
-    logic     hit;
-    int       index;
-    result = ctx;
-    hit    = 1'b0;
-    index  = 0;
-    if (change.valid && key_gt(change.key, ctx.search) && !(ovf && ctx.ovf_wait)) begin
-      for (int i = 0; i < Entries; i++) begin
-        if (ctx.entries[i].valid && (ctx.entries[i].key == change.key)) begin
-          hit   = 1'b1;
-          index = i;
+  // ---------------------------------------------------------------------------
+  // Region
+  // ---------------------------------------------------------------------------
+  // A key belongs to the context when it lies after the search key, not past
+  // the end of a formed window search and before the cap
+  function automatic logic in_region(input key_t key, input key_t search, input logic formed,
+                                     input logic exhausted, input key_t end_key,
+                                     input logic cap_valid, input key_t cap_key);
+    return key_lt(search, key) && !(formed && !exhausted && key_lt(end_key, key)) &&
+           !(cap_valid && !key_lt(key, cap_key));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Pass of this cycle
+  // ---------------------------------------------------------------------------
+  // Odd cycles carry the live pass. An even cycle applies the last pass to a
+  // new search, which the bitmap read misses, and the overflow changes of the
+  // last pass to an overflow result, which was taken before them.
+  logic                pass_valid;
+  level_change_t [1:0] pass_change;
+  logic          [1:0] pass_use;
+  logic          [1:0] last_hit_side;
+  logic                merge;
+
+  assign merge = refill_ctx_ovf_return && active_q && ovf_sent_q && !refill_ctx_phase_odd;
+
+  always_comb begin
+    pass_change[0] = refill_ctx_phase_odd ? refill_ctx_live_change0 : refill_ctx_last_change0;
+    pass_change[1] = refill_ctx_phase_odd ? refill_ctx_live_change1 : refill_ctx_last_change1;
+    pass_valid = refill_ctx_phase_odd ?
+        (refill_ctx_live_valid && (refill_ctx_live_side == side_q)) :
+        (refill_ctx_last_valid && (refill_ctx_last_side == side_q));
+    for (int c = 0; c < 2; c++) begin
+      if (refill_ctx_phase_odd) begin
+        pass_use[c] = pass_valid && pass_change[c].valid && !(refill_ctx_live_ovf[c] && ovf_wait_q);
+      end else begin
+        pass_use[c] = pass_valid && pass_change[c].valid && refill_ctx_last_ovf[c] && merge;
+      end
+    end
+    last_hit_side[0] = refill_ctx_last_valid && (refill_ctx_last_side == side_q) &&
+                       refill_ctx_last_change0.valid;
+    last_hit_side[1] = refill_ctx_last_valid && (refill_ctx_last_side == side_q) &&
+                       refill_ctx_last_change1.valid;
+  end
+
+  // Changes of the pass at each slot
+  slot_mask_t             slot_hit;
+  qty_t     [Entries-1:0] slot_dqty;
+  count_t   [Entries-1:0] slot_dcount;
+  qty_t     [Entries-1:0] slot_last_dqty;
+  count_t   [Entries-1:0] slot_last_dcount;
+
+  always_comb begin
+    for (int s = 0; s < Entries; s++) begin
+      slot_hit[s]         = 1'b0;
+      slot_dqty[s]        = '0;
+      slot_dcount[s]      = '0;
+      slot_last_dqty[s]   = '0;
+      slot_last_dcount[s] = '0;
+      for (int c = 0; c < 2; c++) begin
+        if (pass_use[c] && slot_valid_q[s] && (pass_change[c].key == slot_key_q[s]) &&
+            key_lt(search_q, pass_change[c].key)) begin
+          slot_hit[s]    = 1'b1;
+          slot_dqty[s]   = slot_dqty[s] + pass_change[c].dqty[QtyW-1:0];
+          slot_dcount[s] = slot_dcount[s] + count_delta(pass_change[c].dcount);
         end
       end
-      if (hit) begin
-        entry = ctx.entries[index];
-        if (entry.known) begin
-          entry.qty   = entry.qty + change.dqty[QtyW-1:0];
-          entry.count = entry.count + count_delta(change.dcount);
-        end else if (entry.issued) begin
-          entry.acc_qty   = entry.acc_qty + change.dqty[QtyW-1:0];
-          entry.acc_count = entry.acc_count + count_delta(change.dcount);
-        end
-        result.entries[index] = entry;
-        if (entry.known && (entry.count == '0)) begin
-          result = remove_entry(result, index);
-        end
-      end else if (in_region(
-              ctx, change.key
-          ) && (change.dcount != 2'b00) && (!ctx.formed || (change.dcount == 2'b01))) begin
-        entry       = '0;
-        entry.valid = 1'b1;
-        entry.key   = change.key;
-        entry.ovf   = ovf;
-        entry.known = 1'b1;
-        entry.qty   = change.dqty[QtyW-1:0];
-        entry.count = count_delta(change.dcount);
-        result      = insert_entry(ctx, entry);
+      if (last_hit_side[0] && (refill_ctx_last_change0.key == slot_key_q[s])) begin
+        slot_last_dqty[s]   = refill_ctx_last_change0.dqty[QtyW-1:0];
+        slot_last_dcount[s] = count_delta(refill_ctx_last_change0.dcount);
+      end else if (last_hit_side[1] && (refill_ctx_last_change1.key == slot_key_q[s])) begin
+        slot_last_dqty[s]   = refill_ctx_last_change1.dqty[QtyW-1:0];
+        slot_last_dcount[s] = count_delta(refill_ctx_last_change1.dcount);
       end
     end
-    return result;
-  endfunction
+  end
 
-  function automatic context_t apply_pass(input context_t ctx, input pass_t pass);
-    context_t result;
-    result = ctx;
-    if (pass.valid && (pass.side == ctx.side)) begin
-      result = apply_change(result, pass.change0, pass.ovf[0]);
-      result = apply_change(result, pass.change1, pass.ovf[1]);
-    end
-    return result;
-  endfunction
-
-  // Overflow changes of the pass between the overflow search and its result
-  function automatic context_t apply_ovf_pass(input context_t ctx, input pass_t pass);
-    context_t result;
-    result = ctx;
-    if (pass.valid && (pass.side == ctx.side)) begin
-      if (pass.ovf[0]) result = apply_change(result, pass.change0, 1'b1);
-      if (pass.ovf[1]) result = apply_change(result, pass.change1, 1'b1);
-    end
-    return result;
-  endfunction
-
-  // Change of one pass at one key, for the read-time correction
+  // A new level of the pass in the region that no slot holds. At most one
+  // change of a pass creates a level.
+  logic          create_valid;
+  // The valid bit is taken from the pass, not from this copy
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t pass_delta(input entry_t entry, input pass_t pass,
-                                        input book_side_t side);
-    entry_t result;
-    result            = entry;
-    result.last_qty   = '0;
-    result.last_count = '0;
-    if (pass.valid && (pass.side == side)) begin
-      if (pass.change0.valid && (pass.change0.key == entry.key)) begin
-        result.last_qty   = pass.change0.dqty[QtyW-1:0];
-        result.last_count = count_delta(pass.change0.dcount);
-      end else if (pass.change1.valid && (pass.change1.key == entry.key)) begin
-        result.last_qty   = pass.change1.dqty[QtyW-1:0];
-        result.last_count = count_delta(pass.change1.dcount);
-      end
-    end
-    return result;
-  endfunction
-
-  // Key among the found levels a context takes
-  function automatic logic found_in(input key_t key, input int unsigned first,
-                                    input int unsigned count);
-    logic hit;
-    hit = 1'b0;
-    for (int f = 0; f < 4; f++) begin
-      if ((count > f) && (key == refill_ctx_found_keys[2'(first+f)])) hit = 1'b1;
-    end
-    return hit;
-  endfunction
-
-  // A search returns up to four levels. A pair of contexts splits them, the
-  // first taking levels 0 and 1 and its partner levels 2 and 3 after level 1,
-  // while a context without a partner takes all four.
-  // Levels created after the bitmap read are kept, while changes to the found
-  // levels are dropped because the level read or the last-pass term holds them.
-  function automatic context_t form_context(input context_t ctx, input logic second);
-    context_t    result;
-    context_t    formed;
-    entry_t      entry;
-    int unsigned first;
-    int unsigned limit;
-    int unsigned count;
-    int unsigned kept;
-    first = second ? 2 : 0;
-    limit = (second || ctx.partner_valid) ? 2 : 4;
-    count = 0;
-    if (int'(refill_ctx_found_num) > int'(first)) begin
-      count = int'(refill_ctx_found_num) - first;
-      if (count > limit) count = limit;
-    end
-    formed = ctx;
-    formed.formed = 1'b1;
-    formed.search = second ? refill_ctx_found_keys[1] : ctx.search;
-    formed.exhausted = refill_ctx_found_exhausted &&
-                       (int'(refill_ctx_found_num) <= int'(first + limit));
-    formed.end_key = (count != 0) ? refill_ctx_found_keys[first+count-1] : formed.search;
-    // A bounded search that reaches its bound, or the end of the window,
-    // stops at the bound and is neither exhausted nor continued into the
-    // overflow store. No level lies between its last found key and the
-    // bound, so the region keeps that whole range, and bound_hit records
-    // that the context knows every level up to the bound.
-    if (ctx.bound_valid) begin
-      kept = 0;
-      for (int f = 0; f < 4; f++) begin
-        if ((count > f) && !key_gt(refill_ctx_found_keys[2'(first+f)], ctx.bound)) begin
-          kept = f + 1;
-        end
-      end
-      if ((kept != count) || formed.exhausted) begin
-        count            = kept;
-        formed.exhausted = 1'b0;
-        formed.end_key   = ctx.bound;
-        formed           = lower_cap(formed, ctx.bound + key_t'(1));
-        formed.bound_hit = !ctx.cap_valid || key_gt(ctx.cap_key, ctx.bound);
-      end
-    end
-    formed.ovf_wait = formed.exhausted && refill_ctx_ovf_levels;
-    formed.entries = '0;
-    result = formed;
-    for (int i = 0; i < Entries; i++) begin
-      entry = ctx.entries[i];
-      if (entry.valid && entry.known && (entry.count != '0) && !(entry.ovf && formed.ovf_wait) &&
-          !found_in(entry.key, first, count) && in_region(
-              formed, entry.key
-          )) begin
-        result = insert_entry(result, entry);
-      end
-    end
-    for (int f = 0; f < 4; f++) begin
-      entry       = '0;
-      entry.valid = 1'b1;
-      entry.key   = refill_ctx_found_keys[2'(first+f)];
-      entry       = pass_delta(entry, last_pass, ctx.side);
-      if ((count > f) && in_region(result, entry.key)) begin
-        result = insert_entry(result, entry);
-      end
-    end
-    return result;
-  endfunction
-
-  // The overflow search continues an exhausted window search. Its levels lie
-  // beyond every level of the window, and the pass between the search and
-  // its result is applied here when it is the last pass.
-  function automatic context_t merge_overflow(input context_t ctx, input logic last_between);
-    context_t result;
-    entry_t   entry;
-    result           = ctx;
-    result.ovf_wait  = 1'b0;
-    result.ovf_sent  = 1'b0;
-    result.ovf_tail  = (refill_ctx_ovf_num == 2'd2) && !refill_ctx_ovf_exhausted;
-    result.exhausted = refill_ctx_ovf_exhausted || (refill_ctx_ovf_num != 2'd2);
-    result.end_key   = refill_ctx_ovf_level1.key;
-    for (int f = 0; f < 2; f++) begin
-      entry       = '0;
-      entry.valid = 1'b1;
-      entry.ovf   = 1'b1;
-      entry.known = 1'b1;
-      entry.key   = (f == 0) ? refill_ctx_ovf_level0.key : refill_ctx_ovf_level1.key;
-      entry.qty   = (f == 0) ? refill_ctx_ovf_level0.qty : refill_ctx_ovf_level1.qty;
-      entry.count = (f == 0) ? refill_ctx_ovf_level0.count : refill_ctx_ovf_level1.count;
-      if ((int'(refill_ctx_ovf_num) > f) && in_region(result, entry.key)) begin
-        result = insert_entry(result, entry);
-      end
-    end
-    if (last_between) result = apply_ovf_pass(result, last_pass);
-    return result;
-  endfunction
-
-  function automatic context_t advance_context(input context_t ctx, input int unsigned taken,
-                                               input logic accepted);
-    context_t result;
-    result = ctx;
-    if (taken != 0) begin
-      result.search = ctx.entries[taken-1].key;
-      for (int k = 0; k < 2; k++) begin
-        if (k < int'(taken)) result = remove_entry(result, 0);
-      end
-    end
-    if (!accepted || !result.entries[0].valid) result.active = 1'b0;
-    return result;
-  endfunction
+  level_change_t create_change;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic          create_ovf;
 
-  // ---------------------------------------------------------------------------
-  // Read selection
-  // ---------------------------------------------------------------------------
-  logic                              unread_found;
-  logic [    EntryW-1:0]             unread_entry;
-  logic [LevelBanks-1:0]             bank_found;
-  logic [LevelBanks-1:0][EntryW-1:0] bank_entry;
-  logic [    EntryW-1:0]             issue_entry;
-
-  // The first unread level of each store bank, so a read can take the bank
-  // that the event path leaves
   always_comb begin
-    unread_found = 1'b0;
-    unread_entry = '0;
-    bank_found   = '0;
-    bank_entry   = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (ctx_q.entries[e].valid && !ctx_q.entries[e].known && !ctx_q.entries[e].issued) begin
-        unread_found = 1'b1;
-        unread_entry = EntryW'(e);
-        bank_found[ctx_q.entries[e].key[0]] = 1'b1;
-        bank_entry[ctx_q.entries[e].key[0]] = EntryW'(e);
+    create_valid  = 1'b0;
+    create_change = pass_change[0];
+    create_ovf    = refill_ctx_phase_odd ? refill_ctx_live_ovf[0] : refill_ctx_last_ovf[0];
+    for (int c = 1; c >= 0; c--) begin
+      if (pass_use[c] && (pass_change[c].dcount == 2'b01)) begin
+        create_valid  = 1'b1;
+        create_change = pass_change[c];
+        create_ovf    = refill_ctx_phase_odd ? refill_ctx_live_ovf[c] : refill_ctx_last_ovf[c];
       end
     end
-    issue_entry = bank_entry[refill_ctx_read_bank];
-  end
-
-  key_t last_key;
-
-  always_comb begin
-    last_key = ctx_q.search;
-    for (int e = 0; e < Entries; e++) begin
-      if (ctx_q.entries[e].valid) last_key = ctx_q.entries[e].key;
+    for (int s = 0; s < Entries; s++) begin
+      if (slot_valid_q[s] && (slot_key_q[s] == create_change.key)) create_valid = 1'b0;
+    end
+    if (!in_region(
+            create_change.key, search_q, formed_q, exhausted_q, end_key_q, cap_valid_q, cap_key_q
+        )) begin
+      create_valid = 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Next state
+  // Reads
   // ---------------------------------------------------------------------------
-  context_t issue_ctx;
+  slot_mask_t                 slot_unread;
+  slot_mask_t                 unread_best;
+  slot_mask_t [LevelBanks-1:0] bank_unread_best;
+  slot_mask_t [LevelBanks-1:0] slot_in_bank;
+  slot_mask_t                 read_pick;
+  slot_mask_t                 read_back;
 
   always_comb begin
-    issue_ctx               = '0;
-    issue_ctx.active        = 1'b1;
-    issue_ctx.searching     = 1'b1;
-    issue_ctx.side          = refill_ctx_issue_side;
-    issue_ctx.search        = refill_ctx_issue_search;
-    issue_ctx.pred_valid    = refill_ctx_issue_pred_valid;
-    issue_ctx.pred          = refill_ctx_issue_pred;
-    issue_ctx.partner_valid = refill_ctx_issue_partner_valid;
-    issue_ctx.partner       = refill_ctx_issue_partner;
-    issue_ctx.bound_valid   = refill_ctx_issue_bound_valid;
-    issue_ctx.bound         = refill_ctx_issue_bound;
-    // A search that follows an overflow level skips the window
-    if (refill_ctx_issue_ovf) begin
-      issue_ctx.searching = 1'b0;
-      issue_ctx.formed    = 1'b1;
-      issue_ctx.exhausted = 1'b1;
-      issue_ctx.ovf_wait  = 1'b1;
+    for (int s = 0; s < Entries; s++) begin
+      slot_unread[s] = slot_valid_q[s] && !slot_known_q[s] && !slot_issued_q[s];
     end
-    // The pass just before the search is already past the bitmap read
-    issue_ctx = apply_pass(issue_ctx, last_pass);
+    unread_best = best_of(slot_unread, slot_before);
+    for (int bank = 0; bank < LevelBanks; bank++) begin
+      for (int s = 0; s < Entries; s++) begin
+        slot_in_bank[bank][s] = slot_unread[s] && (slot_key_q[s][0] == bank[0]);
+      end
+      bank_unread_best[bank] = best_of(slot_in_bank[bank], slot_before);
+    end
   end
 
   always_comb begin
-    ctx_next = ctx_q;
-
-    // Read issue
-    if (refill_ctx_read_issue) begin
-      ctx_next.entries[issue_entry].issued    = 1'b1;
-      ctx_next.entries[issue_entry].acc_qty   = ctx_q.entries[issue_entry].last_qty;
-      ctx_next.entries[issue_entry].acc_count = ctx_q.entries[issue_entry].last_count;
+    read_pick = refill_ctx_read_issue ? bank_unread_best[refill_ctx_read_bank] : '0;
+    for (int s = 0; s < Entries; s++) begin
+      read_back[s] = refill_ctx_read_return && slot_valid_q[s] && slot_issued_q[s] &&
+                     !slot_known_q[s] && (slot_key_q[s] == refill_ctx_read_key);
     end
+  end
 
-    // Read return
-    if (refill_ctx_read_return) begin
-      for (int e = 0; e < Entries; e++) begin
-        if (ctx_next.entries[e].valid && ctx_next.entries[e].issued &&
-            !ctx_next.entries[e].known && (ctx_next.entries[e].key == refill_ctx_read_key)) begin
-          ctx_next.entries[e].known = 1'b1;
-          ctx_next.entries[e].qty   = refill_ctx_read_qty + ctx_next.entries[e].acc_qty;
-          ctx_next.entries[e].count = refill_ctx_read_count + ctx_next.entries[e].acc_count;
+  // ---------------------------------------------------------------------------
+  // Bitmap result
+  // ---------------------------------------------------------------------------
+  // The first context of a pair takes found levels 0 and 1 and its partner
+  // levels 2 and 3, while a context without a partner takes all four. A
+  // level created after the bitmap read is kept only when it is the best
+  // such level, and the context is capped at the second, so that a stream of
+  // new levels past the horizon cannot stop the refill.
+  logic                    form;
+  logic                    form_second;
+  logic                    form_empty;
+  logic       [       2:0] form_first;
+  logic       [       2:0] form_limit;
+  logic       [       2:0] form_count;
+  key_t                    form_search;
+  logic                    form_exhausted;
+  key_t                    form_end_key;
+  logic                    form_bound_cut;
+  logic       [       2:0] bound_kept;
+  slot_mask_t              slot_found;
+  logic                    form_cap_valid;
+  key_t                    form_cap_key;
+  key_t       [FoundW-1:0] form_keys;
+  logic       [FoundW-1:0] form_take;
+  slot_mask_t              keep_candidate;
+  slot_mask_t              keep_best;
+  slot_mask_t              keep_next;
+  logic                    keep_valid;
+  key_t                    keep_key;
+  qty_t                    keep_qty;
+  count_t                  keep_count;
+  logic                    keep_next_valid;
+  key_t                    keep_next_key;
+  logic       [       2:0] keep_slot;
+  logic                    keep_fits;
+  logic                    keep_cap_valid;
+  key_t                    keep_cap_key;
+
+  assign form_second = refill_ctx_found_second;
+  assign form = (refill_ctx_found_first || refill_ctx_found_second) && active_q;
+  assign form_empty = refill_ctx_found_second && (refill_ctx_found_num <= 3'd2);
+
+  always_comb begin
+    form_first = form_second ? 3'd2 : 3'd0;
+    form_limit = (form_second || partner_valid_q) ? 3'd2 : 3'd4;
+    form_count = '0;
+    if (refill_ctx_found_num > form_first) form_count = refill_ctx_found_num - form_first;
+    if (form_count > form_limit) form_count = form_limit;
+    for (int f = 0; f < FoundW; f++) form_keys[f] = refill_ctx_found_keys[2'(f+int'(form_first))];
+    form_search    = form_second ? refill_ctx_found_keys[1] : search_q;
+    form_exhausted = refill_ctx_found_exhausted &&
+                     (refill_ctx_found_num <= (form_first + form_limit));
+    form_end_key   = (form_count != '0) ? form_keys[2'(form_count-3'd1)] : form_search;
+    form_cap_valid = cap_valid_q;
+    form_cap_key   = cap_key_q;
+
+    // A bounded search that reaches its bound stops there and knows every
+    // level up to the bound
+    form_bound_cut = 1'b0;
+    bound_kept     = '0;
+    for (int f = 0; f < FoundW; f++) begin
+      if ((3'(f) < form_count) && !key_lt(bound_q, form_keys[f])) bound_kept = 3'(f + 1);
+    end
+    if (bound_valid_q) begin
+      if ((bound_kept != form_count) || form_exhausted) begin
+        form_bound_cut = 1'b1;
+        form_count     = bound_kept;
+        form_exhausted = 1'b0;
+        form_end_key   = bound_q;
+        if (!form_cap_valid || key_lt(bound_q + key_t'(1), form_cap_key)) begin
+          form_cap_valid = 1'b1;
+          form_cap_key   = bound_q + key_t'(1);
         end
       end
-      for (int e = Entries - 1; e >= 0; e--) begin
-        if (ctx_next.entries[e].valid && ctx_next.entries[e].known &&
-            (ctx_next.entries[e].count == '0)) begin
-          ctx_next = remove_entry(ctx_next, e);
+    end
+
+    // Levels created while searching
+    for (int s = 0; s < Entries; s++) begin
+      slot_found[s] = 1'b0;
+      for (int f = 0; f < FoundW; f++) begin
+        if ((3'(f) < form_count) && (form_keys[f] == slot_key_q[s])) slot_found[s] = 1'b1;
+      end
+      keep_candidate[s] = slot_valid_q[s] && slot_known_q[s] && (slot_count_q[s] != '0) &&
+                          !slot_found[s] &&
+                          !(slot_ovf_q[s] && form_exhausted && refill_ctx_ovf_levels) &&
+                          in_region(slot_key_q[s], form_search, 1'b1, form_exhausted,
+                                    form_end_key, form_cap_valid, form_cap_key);
+    end
+    keep_best = best_of(keep_candidate, slot_before);
+    keep_next = best_of(keep_candidate & ~keep_best, slot_before);
+    keep_valid = |keep_best;
+    keep_key = key_of(keep_best, slot_key_q);
+    keep_qty = '0;
+    keep_count = '0;
+    for (int s = 0; s < Entries; s++) begin
+      keep_qty   = keep_qty | (slot_qty_q[s] & {QtyW{keep_best[s]}});
+      keep_count = keep_count | (slot_count_q[s] & {CountW{keep_best[s]}});
+    end
+    keep_next_valid = |keep_next;
+    keep_next_key = key_of(keep_next, slot_key_q);
+    if (keep_next_valid && (!form_cap_valid || key_lt(keep_next_key, form_cap_key))) begin
+      form_cap_valid = 1'b1;
+      form_cap_key   = keep_next_key;
+    end
+
+    // Found levels before the cap
+    for (int f = 0; f < FoundW; f++) begin
+      form_take[f] = (3'(f) < form_count) &&
+                     !(form_cap_valid && !key_lt(form_keys[f], form_cap_key));
+    end
+    keep_slot = '0;
+    for (int f = 0; f < FoundW; f++) keep_slot = keep_slot + 3'(form_take[f]);
+
+    // The kept level takes the next slot, or the deepest found level's
+    keep_fits      = keep_valid;
+    keep_cap_valid = 1'b0;
+    keep_cap_key   = keep_key;
+    if (keep_valid && (keep_slot == 3'(Entries))) begin
+      if (key_lt(keep_key, form_keys[Entries-1])) begin
+        keep_slot      = 3'(Entries - 1);
+        keep_cap_valid = 1'b1;
+        keep_cap_key   = form_keys[Entries-1];
+      end else begin
+        keep_fits      = 1'b0;
+        keep_cap_valid = 1'b1;
+      end
+    end
+    if (keep_cap_valid && (!form_cap_valid || key_lt(keep_cap_key, form_cap_key))) begin
+      form_cap_valid = 1'b1;
+      form_cap_key   = keep_cap_key;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Overflow result
+  // ---------------------------------------------------------------------------
+  // Overflow levels lie past every window level of the context. The last
+  // pass's overflow changes are added to them, and a level that pass created
+  // caps the context instead of taking a slot.
+  level_t     [1:0] merge_level;
+  logic       [1:0] merge_take;
+  qty_t       [1:0] merge_qty;
+  count_t     [1:0] merge_count;
+  logic             merge_exhausted;
+  logic             merge_cap_valid;
+  key_t             merge_cap_key;
+  slot_mask_t [1:0] merge_slot;
+  slot_mask_t       merge_free;
+
+  always_comb begin
+    merge_level[0]  = refill_ctx_ovf_level0;
+    merge_level[1]  = refill_ctx_ovf_level1;
+    merge_exhausted = refill_ctx_ovf_exhausted || (refill_ctx_ovf_num != 2'd2);
+    merge_cap_valid = cap_valid_q;
+    merge_cap_key   = cap_key_q;
+    for (int f = 0; f < 2; f++) begin
+      merge_qty[f]   = merge_level[f].qty;
+      merge_count[f] = merge_level[f].count;
+      for (int c = 0; c < 2; c++) begin
+        if (pass_use[c] && (pass_change[c].key == merge_level[f].key)) begin
+          merge_qty[f]   = merge_qty[f] + pass_change[c].dqty[QtyW-1:0];
+          merge_count[f] = merge_count[f] + count_delta(pass_change[c].dcount);
         end
       end
     end
-
-    // Bitmap result
-    if (refill_ctx_found_first) begin
-      ctx_next.searching = 1'b0;
-      if (ctx_q.active) ctx_next = form_context(ctx_next, 1'b0);
+    if (merge && pass_use[0] && (pass_change[0].dcount == 2'b01) &&
+        (pass_change[0].key != merge_level[0].key) && (pass_change[0].key != merge_level[1].key) &&
+        key_lt(search_q, pass_change[0].key) &&
+        (!merge_cap_valid || key_lt(pass_change[0].key, merge_cap_key))) begin
+      merge_cap_valid = 1'b1;
+      merge_cap_key   = pass_change[0].key;
     end
-    if (refill_ctx_found_second) begin
-      ctx_next.searching = 1'b0;
-      if (refill_ctx_found_num <= 3'd2) begin
-        ctx_next.active = 1'b0;
-      end else if (ctx_q.active) begin
-        ctx_next = form_context(ctx_next, 1'b1);
+    if (merge && pass_use[1] && (pass_change[1].dcount == 2'b01) &&
+        (pass_change[1].key != merge_level[0].key) && (pass_change[1].key != merge_level[1].key) &&
+        key_lt(search_q, pass_change[1].key) &&
+        (!merge_cap_valid || key_lt(pass_change[1].key, merge_cap_key))) begin
+      merge_cap_valid = 1'b1;
+      merge_cap_key   = pass_change[1].key;
+    end
+
+    // Free slots in order, and a level that finds none caps the context
+    merge_slot = '0;
+    for (int f = 0; f < 2; f++) begin
+      merge_take[f] = (2'(f) < refill_ctx_ovf_num) && (merge_count[f] != '0) &&
+                      key_lt(search_q, merge_level[f].key) &&
+                      !(merge_cap_valid && !key_lt(merge_level[f].key, merge_cap_key));
+    end
+    merge_free = ~slot_valid_q;
+    for (int f = 0; f < 2; f++) begin
+      if (merge_take[f]) begin
+        merge_slot[f] = merge_free & ~(merge_free - slot_mask_t'(1));
+        merge_free    = merge_free & ~merge_slot[f];
+        if (merge_slot[f] == '0) begin
+          merge_take[f] = 1'b0;
+          if (!merge_cap_valid || key_lt(merge_level[f].key, merge_cap_key)) begin
+            merge_cap_valid = 1'b1;
+            merge_cap_key   = merge_level[f].key;
+          end
+        end
       end
     end
-
-    // Overflow search
-    if (refill_ctx_ovf_grant) ctx_next.ovf_sent = 1'b1;
-    if (refill_ctx_ovf_return && ctx_q.active && ctx_q.ovf_sent) begin
-      ctx_next = merge_overflow(ctx_next, !refill_ctx_phase_odd);
-    end
-
-    // Live event
-    if (refill_ctx_phase_odd && ctx_q.active) begin
-      for (int e = 0; e < Entries; e++) begin
-        ctx_next.entries[e] = pass_delta(ctx_next.entries[e], live_pass, ctx_q.side);
+    for (int f = 1; f >= 0; f--) begin
+      if (merge_cap_valid && !key_lt(merge_level[f].key, merge_cap_key)) begin
+        merge_take[f] = 1'b0;
+        merge_slot[f] = '0;
       end
-      ctx_next = apply_pass(ctx_next, live_pass);
     end
-
-    // Retire and kill
-    if (refill_ctx_kill) ctx_next.active = 1'b0;
-    if (refill_ctx_switch && (ctx_q.ovf_wait || ctx_q.ovf_tail)) ctx_next.active = 1'b0;
-    if (refill_ctx_append) begin
-      ctx_next =
-          advance_context(ctx_next, int'(refill_ctx_append_taken), refill_ctx_append_accepted);
-    end
-
-    // A capped context hands every key after its last level to a new search
-    if (refill_ctx_narrow) begin
-      ctx_next.exhausted = 1'b0;
-      ctx_next.cap_valid = 1'b0;
-      ctx_next.bound_hit = 1'b0;
-      ctx_next.end_key   = last_key;
-    end
-    if (!ctx_q.pred_valid || !ctx_q.active || !refill_ctx_pred_alive) begin
-      ctx_next.pred_valid = 1'b0;
-    end
-
-    // New search
-    if (refill_ctx_issue) ctx_next = issue_ctx;
   end
+
+  // ---------------------------------------------------------------------------
+  // New level from the pass
+  // ---------------------------------------------------------------------------
+  // A full context keeps its best levels and is capped at the first level it
+  // cannot hold
+  slot_mask_t create_slot;
+  slot_mask_t create_free;
+  logic       create_cap_valid;
+  key_t       create_cap_key;
+  key_t       deepest_key;
+
+  assign deepest_key = key_of(slot_last, slot_key_q);
+
+  assign create_free = ~slot_valid_q;
+
+  always_comb begin
+    create_slot      = '0;
+    create_cap_valid = 1'b0;
+    create_cap_key   = create_change.key;
+    if (create_valid && !merge) begin
+      if (create_free != '0) begin
+        create_slot = create_free & ~(create_free - slot_mask_t'(1));
+      end else if (key_lt(create_change.key, deepest_key)) begin
+        create_slot      = slot_last;
+        create_cap_valid = 1'b1;
+        create_cap_key   = deepest_key;
+      end else begin
+        create_cap_valid = 1'b1;
+      end
+    end
+    if (create_cap_valid && cap_valid_q && !key_lt(create_cap_key, cap_key_q)) begin
+      create_cap_valid = 1'b0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+  // The pass just before the search is already past the bitmap read, so a
+  // level it created is held from the start
+  logic          issue_create;
+  /* verilator lint_off UNUSEDSIGNAL */
+  level_change_t issue_change;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          issue_change_ovf;
+
+  always_comb begin
+    issue_create     = 1'b0;
+    issue_change     = refill_ctx_last_change0;
+    issue_change_ovf = refill_ctx_last_ovf[0];
+    if (refill_ctx_last_valid && (refill_ctx_last_side == refill_ctx_issue_side)) begin
+      if (refill_ctx_last_change1.valid && (refill_ctx_last_change1.dcount == 2'b01) &&
+          !(refill_ctx_last_ovf[1] && refill_ctx_issue_ovf) &&
+          key_lt(refill_ctx_issue_search, refill_ctx_last_change1.key)) begin
+        issue_create     = 1'b1;
+        issue_change     = refill_ctx_last_change1;
+        issue_change_ovf = refill_ctx_last_ovf[1];
+      end
+      if (refill_ctx_last_change0.valid && (refill_ctx_last_change0.dcount == 2'b01) &&
+          !(refill_ctx_last_ovf[0] && refill_ctx_issue_ovf) &&
+          key_lt(refill_ctx_issue_search, refill_ctx_last_change0.key)) begin
+        issue_create     = 1'b1;
+        issue_change     = refill_ctx_last_change0;
+        issue_change_ovf = refill_ctx_last_ovf[0];
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Append
+  // ---------------------------------------------------------------------------
+  slot_mask_t append_clear;
+  key_t       append_search;
+  logic       append_left;
+
+  always_comb begin
+    append_clear  = '0;
+    append_search = search_q;
+    if (refill_ctx_append && (refill_ctx_append_taken != '0)) begin
+      append_clear  = slot_first;
+      append_search = key_of(slot_first, slot_key_q);
+      if (refill_ctx_append_taken == 2'd2) begin
+        append_clear  = slot_first | slot_second;
+        append_search = key_of(slot_second, slot_key_q);
+      end
+    end
+    append_left = (slot_valid_q & ~append_clear) != '0;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Slot registers
+  // ---------------------------------------------------------------------------
+  slot_mask_t             slot_gone;
+  slot_mask_t             slot_valid_next;
+  slot_mask_t             slot_load;
+  slot_mask_t             slot_value_en;
+  qty_t     [Entries-1:0] slot_qty_next;
+  count_t   [Entries-1:0] slot_count_next;
+
+  // Values of the slots that keep their level
+  always_comb begin
+    for (int s = 0; s < Entries; s++) begin
+      slot_value_en[s]   = 1'b0;
+      slot_qty_next[s]   = slot_qty_q[s] + slot_dqty[s];
+      slot_count_next[s] = slot_count_q[s] + slot_dcount[s];
+      if (read_back[s]) begin
+        slot_value_en[s]   = 1'b1;
+        slot_qty_next[s]   = refill_ctx_read_qty + slot_qty_q[s] + slot_dqty[s];
+        slot_count_next[s] = refill_ctx_read_count + slot_count_q[s] + slot_dcount[s];
+      end else if (read_pick[s]) begin
+        slot_value_en[s]   = 1'b1;
+        slot_qty_next[s]   = slot_last_dqty[s] + slot_dqty[s];
+        slot_count_next[s] = slot_last_dcount[s] + slot_dcount[s];
+      end else if (slot_hit[s] && (slot_known_q[s] || slot_issued_q[s])) begin
+        slot_value_en[s] = 1'b1;
+      end
+      slot_gone[s] = append_clear[s] ||
+                     ((read_back[s] || (slot_known_q[s] && slot_hit[s])) &&
+                      (slot_count_next[s] == '0));
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < Entries; s++) begin
+      slot_load[s] = refill_ctx_issue || form || merge_slot[0][s] || merge_slot[1][s] ||
+                     create_slot[s];
+      if (refill_ctx_issue) begin
+        slot_valid_next[s] = (s == 0) && issue_create;
+      end else if (form) begin
+        slot_valid_next[s] = ((s < FoundW) && form_take[s]) ||
+                             (keep_fits && (keep_slot == 3'(s)));
+      end else if (merge_slot[0][s] || merge_slot[1][s] || create_slot[s]) begin
+        slot_valid_next[s] = 1'b1;
+      end else begin
+        slot_valid_next[s] = slot_valid_q[s] && !slot_gone[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else begin
+      slot_valid_q <= slot_valid_next;
+    end
+  end
+
+  for (genvar s = 0; s < Entries; s++) begin : g_slot
+    logic form_kept;
+
+    assign form_kept  = keep_fits && (keep_slot == 3'(s));
+
+    always_ff @(posedge clk) begin
+      if (slot_load[s]) begin
+        if (refill_ctx_issue) begin
+          slot_key_q[s]    <= issue_change.key;
+          slot_known_q[s]  <= 1'b1;
+          slot_issued_q[s] <= 1'b0;
+          slot_ovf_q[s]    <= issue_change_ovf;
+          slot_qty_q[s]    <= issue_change.dqty[QtyW-1:0];
+          slot_count_q[s]  <= count_delta(issue_change.dcount);
+        end else if (form) begin
+          slot_key_q[s]    <= form_kept ? keep_key : form_keys[s%FoundW];
+          slot_known_q[s]  <= form_kept;
+          slot_issued_q[s] <= 1'b0;
+          slot_ovf_q[s]    <= form_kept && |(keep_best & slot_ovf_q);
+          slot_qty_q[s]    <= keep_qty;
+          slot_count_q[s]  <= keep_count;
+        end else if (merge_slot[0][s] || merge_slot[1][s]) begin
+          slot_key_q[s]    <= merge_slot[0][s] ? merge_level[0].key : merge_level[1].key;
+          slot_known_q[s]  <= 1'b1;
+          slot_issued_q[s] <= 1'b0;
+          slot_ovf_q[s]    <= 1'b1;
+          slot_qty_q[s]    <= merge_slot[0][s] ? merge_qty[0] : merge_qty[1];
+          slot_count_q[s]  <= merge_slot[0][s] ? merge_count[0] : merge_count[1];
+        end else begin
+          slot_key_q[s]    <= create_change.key;
+          slot_known_q[s]  <= 1'b1;
+          slot_issued_q[s] <= 1'b0;
+          slot_ovf_q[s]    <= create_ovf;
+          slot_qty_q[s]    <= create_change.dqty[QtyW-1:0];
+          slot_count_q[s]  <= count_delta(create_change.dcount);
+        end
+      end else begin
+        if (read_back[s]) slot_known_q[s] <= 1'b1;
+        if (read_pick[s]) slot_issued_q[s] <= 1'b1;
+        if (slot_value_en[s]) begin
+          slot_qty_q[s]   <= slot_qty_next[s];
+          slot_count_q[s] <= slot_count_next[s];
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Context registers
+  // ---------------------------------------------------------------------------
+  logic active_clear;
+  logic cap_set;
+  key_t cap_set_key;
+
+  assign active_clear = refill_ctx_kill || (form && form_empty) ||
+                        (refill_ctx_switch && (ovf_wait_q || ovf_tail_q)) ||
+                        (refill_ctx_append && (!refill_ctx_append_accepted || !append_left));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active_q    <= 1'b0;
       searching_q <= 1'b0;
     end else begin
-      active_q    <= ctx_next.active;
-      searching_q <= ctx_next.searching;
+      if (refill_ctx_issue) begin
+        active_q    <= 1'b1;
+        searching_q <= !refill_ctx_issue_ovf;
+      end else begin
+        if (active_clear) active_q <= 1'b0;
+        if (refill_ctx_found_first || refill_ctx_found_second) searching_q <= 1'b0;
+      end
     end
   end
 
-  // Context data is only read while the context is active or searching
+  // Search and chain
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partner_valid_q <= 1'b0;
+      bound_valid_q   <= 1'b0;
+    end else if (refill_ctx_issue) begin
+      partner_valid_q <= refill_ctx_issue_partner_valid;
+      bound_valid_q   <= refill_ctx_issue_bound_valid;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    ctx_data_q <= ctx_next;
+    if (refill_ctx_issue) begin
+      side_q    <= refill_ctx_issue_side;
+      pred_q    <= refill_ctx_issue_pred;
+      partner_q <= refill_ctx_issue_partner;
+      bound_q   <= refill_ctx_issue_bound;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (refill_ctx_issue) begin
+      search_q <= refill_ctx_issue_search;
+    end else if (form && form_second && !form_empty) begin
+      search_q <= form_search;
+    end else if (refill_ctx_append && (refill_ctx_append_taken != '0)) begin
+      search_q <= append_search;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pred_valid_q <= 1'b0;
+    end else begin
+      if (refill_ctx_issue) begin
+        pred_valid_q <= refill_ctx_issue_pred_valid;
+      end else if (!active_q || !refill_ctx_pred_alive) begin
+        pred_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Window search result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      formed_q <= 1'b0;
+      exhausted_q <= 1'b0;
+      ovf_wait_q <= 1'b0;
+    end else begin
+      if (refill_ctx_issue) begin
+        formed_q    <= refill_ctx_issue_ovf;
+        exhausted_q <= refill_ctx_issue_ovf;
+        ovf_wait_q  <= refill_ctx_issue_ovf;
+      end else if (form && !form_empty) begin
+        formed_q    <= 1'b1;
+        exhausted_q <= form_exhausted;
+        ovf_wait_q  <= form_exhausted && refill_ctx_ovf_levels;
+      end else if (merge) begin
+        exhausted_q <= merge_exhausted;
+        ovf_wait_q  <= 1'b0;
+      end else if (refill_ctx_narrow) begin
+        exhausted_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (form && !form_empty) begin
+      end_key_q <= form_end_key;
+    end else if (merge) begin
+      end_key_q <= refill_ctx_ovf_level1.key;
+    end else if (refill_ctx_narrow) begin
+      end_key_q <= ctx_refill_last_key;
+    end
+  end
+
+  // Overflow search
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_sent_q <= 1'b0;
+    end else begin
+      if (refill_ctx_issue || merge) begin
+        ovf_sent_q <= 1'b0;
+      end else if (refill_ctx_ovf_grant) begin
+        ovf_sent_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_tail_q <= 1'b0;
+    end else begin
+      if (refill_ctx_issue) begin
+        ovf_tail_q <= 1'b0;
+      end else if (merge) begin
+        ovf_tail_q <= (refill_ctx_ovf_num == 2'd2) && !refill_ctx_ovf_exhausted;
+      end
+    end
+  end
+
+  // Cap
+  always_comb begin
+    cap_set     = 1'b0;
+    cap_set_key = create_cap_key;
+    if (form && !form_empty) begin
+      cap_set     = form_cap_valid;
+      cap_set_key = form_cap_key;
+    end else if (merge) begin
+      cap_set     = merge_cap_valid;
+      cap_set_key = merge_cap_key;
+    end else if (create_cap_valid) begin
+      cap_set = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cap_valid_q <= 1'b0;
+    end else begin
+      if (refill_ctx_issue || refill_ctx_narrow) begin
+        cap_valid_q <= 1'b0;
+      end else if (cap_set) begin
+        cap_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cap_set && !refill_ctx_issue) cap_key_q <= cap_set_key;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_hit_q <= 1'b0;
+    end else begin
+      if (refill_ctx_issue || refill_ctx_narrow) begin
+        bound_hit_q <= 1'b0;
+      end else if (form && !form_empty && form_bound_cut) begin
+        bound_hit_q <= form_cap_valid && (form_cap_key == bound_q + key_t'(1));
+      end else if (cap_set && (!cap_valid_q || key_lt(cap_set_key, cap_key_q))) begin
+        bound_hit_q <= 1'b0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
   // State view
   // ---------------------------------------------------------------------------
   always_comb begin
-    ctx_refill_active        = ctx_q.active;
-    ctx_refill_searching     = ctx_q.searching;
-    ctx_refill_formed        = ctx_q.formed;
-    ctx_refill_ovf_wait      = ctx_q.ovf_wait;
-    ctx_refill_ovf_want      = ctx_q.active && ctx_q.ovf_wait && !ctx_q.ovf_sent;
-    ctx_refill_ovf_tail      = ctx_q.ovf_tail;
-    ctx_refill_side          = ctx_q.side;
-    ctx_refill_search        = ctx_q.search;
-    ctx_refill_pred_valid    = ctx_q.pred_valid;
-    ctx_refill_pred          = ctx_q.pred;
-    ctx_refill_partner_valid = ctx_q.partner_valid;
-    ctx_refill_partner       = ctx_q.partner;
-    ctx_refill_exhausted     = ctx_q.exhausted;
-    ctx_refill_end_key       = ctx_q.end_key;
-    ctx_refill_last_key      = last_key;
-    ctx_refill_cap_valid     = ctx_q.cap_valid;
-    ctx_refill_bound_valid   = ctx_q.bound_valid;
-    ctx_refill_bound_hit     = ctx_q.bound_hit;
-    ctx_refill_entries       = '0;
-    for (int e = 0; e < Entries; e++) begin
-      if (ctx_q.entries[e].valid) ctx_refill_entries = ctx_refill_entries + 3'd1;
+    ctx_refill_active            = active_q;
+    ctx_refill_searching         = searching_q;
+    ctx_refill_formed            = formed_q;
+    ctx_refill_ovf_wait          = ovf_wait_q;
+    ctx_refill_ovf_want          = active_q && ovf_wait_q && !ovf_sent_q;
+    ctx_refill_ovf_tail          = ovf_tail_q;
+    ctx_refill_side              = side_q;
+    ctx_refill_search            = search_q;
+    ctx_refill_pred_valid        = pred_valid_q;
+    ctx_refill_pred              = pred_q;
+    ctx_refill_partner_valid     = partner_valid_q;
+    ctx_refill_partner           = partner_q;
+    ctx_refill_exhausted         = exhausted_q;
+    ctx_refill_end_key           = end_key_q;
+    ctx_refill_last_key          = (slot_valid_q != '0) ? deepest_key : search_q;
+    ctx_refill_cap_valid         = cap_valid_q;
+    ctx_refill_bound_valid       = bound_valid_q;
+    ctx_refill_bound_hit         = bound_hit_q;
+    ctx_refill_entries           = slot_total;
+    ctx_refill_ready[0]          = (slot_first == '0) ||
+                                   ((slot_first & (slot_known_q | slot_issued_q)) != '0);
+    ctx_refill_ready[1]          = (slot_second == '0) ||
+                                   ((slot_second & (slot_known_q | slot_issued_q)) != '0);
+    ctx_refill_known[0]          = (slot_first & slot_known_q) != '0;
+    ctx_refill_known[1]          = (slot_second & slot_known_q) != '0;
+    ctx_refill_level0            = '0;
+    ctx_refill_level1            = '0;
+    for (int s = 0; s < Entries; s++) begin
+      if (slot_first[s]) ctx_refill_level0 = '{key: slot_key_q[s], qty: slot_qty_q[s],
+                                               count: slot_count_q[s]};
+      if (slot_second[s]) ctx_refill_level1 = '{key: slot_key_q[s], qty: slot_qty_q[s],
+                                                count: slot_count_q[s]};
     end
-    for (int e = 0; e < 2; e++) begin
-      ctx_refill_ready[e] = !ctx_q.entries[e].valid || ctx_q.entries[e].known ||
-                            ctx_q.entries[e].issued;
-      ctx_refill_known[e] = ctx_q.entries[e].valid && ctx_q.entries[e].known;
-    end
-    ctx_refill_level0 = '{
-        key: ctx_q.entries[0].key,
-        qty: ctx_q.entries[0].qty,
-        count: ctx_q.entries[0].count
-    };
-    ctx_refill_level1 = '{
-        key: ctx_q.entries[1].key,
-        qty: ctx_q.entries[1].qty,
-        count: ctx_q.entries[1].count
-    };
-    ctx_refill_unread_valid = ctx_q.active && ctx_q.formed && unread_found;
-    ctx_refill_unread_key = ctx_q.entries[unread_entry].key;
+    ctx_refill_unread_valid = active_q && formed_q && (unread_best != '0);
+    ctx_refill_unread_key   = key_of(unread_best, slot_key_q);
     for (int bank = 0; bank < LevelBanks; bank++) begin
-      ctx_refill_bank_unread_valid[bank] = ctx_q.active && ctx_q.formed && bank_found[bank];
-      ctx_refill_bank_unread_key[bank]   = ctx_q.entries[bank_entry[bank]].key;
+      ctx_refill_bank_unread_valid[bank] = active_q && formed_q && (bank_unread_best[bank] != '0);
+      ctx_refill_bank_unread_key[bank]   = key_of(bank_unread_best[bank], slot_key_q);
     end
   end
 

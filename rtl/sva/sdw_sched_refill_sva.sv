@@ -7,7 +7,8 @@ module sdw_sched_refill_sva
   import sdw_sched_pkg::*;
 #(
     parameter int unsigned NumContexts = 8,
-    parameter int unsigned CtxW        = $clog2(NumContexts)
+    parameter int unsigned CtxW        = $clog2(NumContexts),
+    parameter int unsigned WaitBound   = 16
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -36,7 +37,13 @@ module sdw_sched_refill_sva
     input logic                                   sched_refill_ovf_valid,
     input logic                 [            1:0] ovf_flight_valid_q,
     input logic [            1:0][      CtxW-1:0] ovf_flight_ctx_q,
-    input ovf_owner_e                             owner_s0
+    input ovf_owner_e                             owner_s0,
+    // Bounded waits
+    input logic                                   phase_odd,
+    input logic                                   refill_deep_read_valid,
+    input logic                                   deep_refill_read_grant,
+    input logic                                   ovf_found,
+    input logic                                   refill_sched_hold_start
 );
 
   logic [NumContexts-1:0] ctx_entries_valid;
@@ -124,6 +131,49 @@ module sdw_sched_refill_sva
     refill_ovf_find_urgent |->
       (owner_s0 inside {OwnRefill, OwnEvent0, OwnEvent1, OwnClear}));
 
+  ovf_search_in_even_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) sched_refill_ovf_grant |-> !phase_odd);
+
+  // ---------------------------------------------------------------------------
+  // Bounded waits
+  // ---------------------------------------------------------------------------
+  // Consecutive cycles in which a refill read or an overflow search was
+  // refused. Each streak must end within the bound that the hold of one
+  // event start guarantees.
+  localparam int unsigned StreakW = $clog2(WaitBound + 2);
+
+  logic [StreakW-1:0] read_streak_q;
+  logic [StreakW-1:0] ovf_streak_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_streak_q <= '0;
+      ovf_streak_q  <= '0;
+    end else begin
+      if (!refill_deep_read_valid || deep_refill_read_grant) begin
+        read_streak_q <= '0;
+      end else if (read_streak_q != StreakW'(WaitBound + 1)) begin
+        read_streak_q <= read_streak_q + 1'b1;
+      end
+      if (!ovf_found || sched_refill_ovf_grant) begin
+        ovf_streak_q <= '0;
+      end else if (ovf_streak_q != StreakW'(WaitBound + 1)) begin
+        ovf_streak_q <= ovf_streak_q + 1'b1;
+      end
+    end
+  end
+
+  refill_read_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) read_streak_q < StreakW'(WaitBound));
+
+  refill_ovf_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) ovf_streak_q < StreakW'(WaitBound));
+
+  // The hold covers one even start cycle and no more
+  hold_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refill_sched_hold_start && $past(refill_sched_hold_start) |=> !refill_sched_hold_start);
+
 endmodule
 
 bind sdw_sched sdw_sched_refill_sva #(
@@ -154,5 +204,10 @@ bind sdw_sched sdw_sched_refill_sva #(
     .sched_refill_ovf_valid(u_refill.sched_refill_ovf_valid),
     .ovf_flight_valid_q    (u_refill.ovf_flight_valid_q),
     .ovf_flight_ctx_q      (u_refill.ovf_flight_ctx_q),
-    .owner_s0              (u_overflow.owner_s0)
+    .owner_s0              (u_overflow.owner_s0),
+    .phase_odd             (u_refill.sched_refill_phase_odd),
+    .refill_deep_read_valid(u_refill.refill_deep_read_valid),
+    .deep_refill_read_grant(u_refill.deep_refill_read_grant),
+    .ovf_found             (u_refill.ovf_found),
+    .refill_sched_hold_start(u_refill.refill_sched_hold_start)
 );

@@ -27,6 +27,8 @@ module sdw_sched_refill_eqv
     // Slides and the overflow store
     input logic                          sched_refill_pause,
     input logic       [NumBookSides-1:0] sched_refill_side_block,
+    input logic       [NumBookSides-1:0] sched_refill_side_sliding,
+    input key_t       [NumBookSides-1:0] sched_refill_plan_key,
     input logic                          sched_refill_kill_valid,
     input book_side_t                    sched_refill_kill_side,
     input logic       [NumBookSides-1:0] sched_refill_ovf_levels,
@@ -69,11 +71,13 @@ module sdw_sched_refill_eqv
     output book_side_t            cmp_read_side,
     output key_t                  cmp_read_key,
     output logic                  cmp_read_forward,
+    output logic                  cmp_read_urgent,
     output logic                  cmp_sel_valid,
     output book_t                 cmp_sel_book,
     output logic                  cmp_op_valid,
     output ladder_op_t            cmp_op,
-    output logic                  cmp_search
+    output logic                  cmp_search,
+    output logic                  cmp_hold_start
 );
 
   // ---------------------------------------------------------------------------
@@ -92,11 +96,13 @@ module sdw_sched_refill_eqv
   book_side_t            refill_deep_read_side;
   key_t                  refill_deep_read_key;
   logic                  refill_deep_read_forward;
+  logic                  refill_deep_read_urgent;
   logic                  refill_sched_sel_valid;
   book_t                 refill_sched_sel_book;
   logic                  refill_sched_op_valid;
   ladder_op_t            refill_sched_op;
   logic                  refill_regs_search;
+  logic                  refill_sched_hold_start;
   logic                  reset_seen = 1'b0;
 
   // ---------------------------------------------------------------------------
@@ -182,11 +188,13 @@ module sdw_sched_refill_eqv
     cmp_read_side       = cmp_read_valid ? refill_deep_read_side : '0;
     cmp_read_key        = cmp_read_valid ? refill_deep_read_key : '0;
     cmp_read_forward    = cmp_read_valid && refill_deep_read_forward;
+    cmp_read_urgent     = cmp_read_valid && refill_deep_read_urgent;
     cmp_sel_valid       = reset_seen && refill_sched_sel_valid;
     cmp_sel_book        = cmp_sel_valid ? refill_sched_sel_book : '0;
     cmp_op_valid        = reset_seen && refill_sched_op_valid;
     cmp_op              = cmp_op_valid ? refill_sched_op : '0;
     cmp_search          = reset_seen && refill_regs_search;
+    cmp_hold_start      = reset_seen && refill_sched_hold_start;
   end
 
 endmodule

@@ -1177,28 +1177,12 @@ module tb_levelpipe;
   // Patches per context
   for (genvar g = 0; g < 8; g++) begin : g_cov
     always @(posedge clk) begin
-      if (rst_n && u_sched.phase_odd_q && u_sched.u_refill.g_ctx[g].u_ctx.ctx_q.active &&
-          u_sched.u_refill.live_pass.valid &&
-          u_sched.u_refill.live_pass.side == u_sched.u_refill.g_ctx[g].u_ctx.ctx_q.side) begin
+      if (rst_n && u_sched.phase_odd_q && u_sched.u_refill.g_ctx[g].u_ctx.active_q) begin
+        if (u_sched.u_refill.g_ctx[g].u_ctx.create_slot != '0) cov_patch_insert++;
         for (int e = 0; e < 4; e++) begin
-          if (u_sched.u_refill.g_ctx[g].u_ctx.ctx_next.entries[e].valid &&
-              u_sched.u_refill.g_ctx[g].u_ctx.ctx_next.entries[e].known &&
-              !u_sched.u_refill.g_ctx[g].u_ctx.ctx_next.entries[e].issued &&
-              ((u_sched.u_refill.live_pass.change0.valid &&
-                u_sched.u_refill.g_ctx[g].u_ctx.ctx_next.entries[e].key ==
-                u_sched.u_refill.live_pass.change0.key) ||
-               (u_sched.u_refill.live_pass.change1.valid &&
-                u_sched.u_refill.g_ctx[g].u_ctx.ctx_next.entries[e].key ==
-                u_sched.u_refill.live_pass.change1.key)))
-            cov_patch_insert++;
-          if (u_sched.u_refill.g_ctx[g].u_ctx.ctx_q.entries[e].valid &&
-              u_sched.u_refill.g_ctx[g].u_ctx.ctx_q.entries[e].issued &&
-              ((u_sched.u_refill.live_pass.change0.valid &&
-                u_sched.u_refill.g_ctx[g].u_ctx.ctx_q.entries[e].key ==
-                u_sched.u_refill.live_pass.change0.key) ||
-               (u_sched.u_refill.live_pass.change1.valid &&
-                u_sched.u_refill.g_ctx[g].u_ctx.ctx_q.entries[e].key ==
-                u_sched.u_refill.live_pass.change1.key)))
+          if (u_sched.u_refill.g_ctx[g].u_ctx.slot_hit[e] &&
+              u_sched.u_refill.g_ctx[g].u_ctx.slot_issued_q[e] &&
+              !u_sched.u_refill.g_ctx[g].u_ctx.slot_known_q[e])
             cov_patch_hit++;
         end
       end
