@@ -250,6 +250,22 @@ module sdw_sched
   );
 
   // ---------------------------------------------------------------------------
+  // Start slot held for the refill
+  // ---------------------------------------------------------------------------
+  // A held start slot carries no event from S+3 on, so neither a new start in
+  // its even cycle nor a replay taken two cycles later may fill it
+  logic       refill_hold_start;
+  logic [1:0] hold_even_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_even_q <= '0;
+    end else begin
+      hold_even_q <= {hold_even_q[0], refill_hold_start && !phase_odd_q};
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Replay, S+2
   // ---------------------------------------------------------------------------
   // A ready book's oldest event passes in an odd ladder cycle that no started
@@ -269,7 +285,8 @@ module sdw_sched
   assign replay_slot = !ordtab_sched_sel_valid_s2 ||
                        ((ordtab_sched_sel_book_s2 == wait_head_book) &&
                         !(valid_s4 && commit_s4 && (ev_s4.book == wait_head_book)));
-  assign wait_pop = !phase_odd_q && wait_head_valid && !book_stop[wait_head_book] && replay_slot;
+  assign wait_pop = !phase_odd_q && wait_head_valid && !book_stop[wait_head_book] && replay_slot &&
+                    !hold_even_q[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,6 +336,8 @@ module sdw_sched
   book_t                         refill_sel_book;
   logic                          refill_op_valid;
   ladder_op_t                    refill_op;
+  logic                          ovf_pick0_s3;
+  logic                          ovf_pick1_s3;
   logic                          kill_valid;
   book_side_t                    kill_side;
   logic                          refill_find_valid;
@@ -411,7 +430,7 @@ module sdw_sched
       .sched_refill_event_side_s3   (event_side_s3),
       .sched_refill_change0_s3      (event_s3.change0),
       .sched_refill_change1_s3      (event_s3.change1),
-      .sched_refill_ovf_s3          ({ovf1_s3, ovf0_s3}),
+      .sched_refill_ovf_s3          ({ovf_pick1_s3, ovf_pick0_s3}),
       .sched_refill_clear_valid_s3  (event_pass_s3 && event_clear_s3),
       .sched_refill_clear_book_s3   (event_s3.ev.book),
       .sched_refill_pause           (refill_pause),
@@ -461,7 +480,8 @@ module sdw_sched
       .refill_sched_sel_book        (refill_sel_book),
       .refill_sched_op_valid        (refill_op_valid),
       .refill_sched_op              (refill_op),
-      .refill_regs_search           (sched_regs_refill)
+      .refill_regs_search           (sched_regs_refill),
+      .refill_sched_hold_start      (refill_hold_start)
   );
 
   // ---------------------------------------------------------------------------
@@ -575,8 +595,6 @@ module sdw_sched
   // The first change deeper than the window goes out in S+3, so its result
   // is back in S+5 with the slot A read. Only a modify with both changes
   // there needs the S+4 slot, and its record takes the late path.
-  logic          ovf_pick0_s3;
-  logic          ovf_pick1_s3;
   logic          ovf_event_s3;
   logic          ovf_clear_s3;
   logic          ovf_first1_s3;
@@ -1248,13 +1266,18 @@ module sdw_sched
     end
   end
 
+  logic [NumBooks-1:0] block_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sched_ingress_block <= '0;
+      block_q <= '0;
     end else begin
-      sched_ingress_block <= ladder_low | {NumBooks{wait_block}};
+      block_q <= ladder_low | {NumBooks{wait_block}};
     end
   end
+
+  // The refill's hold is registered in its unit and covers the start cycle
+  assign sched_ingress_block = block_q | {NumBooks{refill_hold_start}};
 
   // ---------------------------------------------------------------------------
   // Find-next and level read ports
