@@ -326,6 +326,10 @@ started event:
 * the event in S+2 is of the head's book, and it is pushed behind the head in
   S+3.
 
+No head is taken in the S+2 of a start slot that the refill holds
+(``refill_sched_hold_start``), which also blocks every book at ingress in its
+start cycle, so the slot reaches the level pipeline empty.
+
 In the second case the head is not taken while a pass of its book is in S+4,
 because that pass may stop the book again. In the first case a replayed event
 that meets a new stop in S+3 is pushed back at the front of its book. A
