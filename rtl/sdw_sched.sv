@@ -967,10 +967,22 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Record output
   // ---------------------------------------------------------------------------
-  // A record leaves in S+5, or in S+6 when it waits for slot B or the second
-  // overflow change. Starts are two cycles apart, so the two never meet.
-  assign sched_egress_valid_s6 = valid_s6 || (valid_s5 && !late_s5);
-  assign sched_egress_done_s6 = valid_s6 ? done_fill_s6 : done_fill_s5;
+  // A record is complete in S+5, or in S+6 when it waits for slot B or the
+  // second overflow change. Starts are two cycles apart, so the two never
+  // meet, and the record is registered once more on its way to egress.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_egress_valid_s6 <= 1'b0;
+    end else begin
+      sched_egress_valid_s6 <= valid_s6 || (valid_s5 && !late_s5);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_s6 || (valid_s5 && !late_s5)) begin
+      sched_egress_done_s6 <= valid_s6 ? done_fill_s6 : done_fill_s5;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Overflow high water over event records
