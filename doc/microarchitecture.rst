@@ -286,7 +286,10 @@ as contexts free up. A book is stopped while either of its sides is pending
 or running. The engine reports the end of a slide with its side and *A'*, the
 anchor register and the bounds take *A'* at the end of that cycle, and the
 running flag clears with them, so the book is ready again in the next cycle.
-CNT_SLIDE counts every decided slide once, in the cycle after its decision.
+CNT_SLIDE counts every slide once at its anchor switch. A slide that moves
+nothing is counted in the cycle after its decision and an engine run at its
+end. When both meet in one cycle, the first waits in a per-side mask for a
+cycle with no switch.
 
 A refill append whose side's ladder is empty may set the top. Such an append
 is not passed in the cycle before a pass of an event of its book, because

@@ -292,13 +292,50 @@ module sdw_sched_slide
   // ---------------------------------------------------------------------------
   // Slide count
   // ---------------------------------------------------------------------------
+  // A slide is counted at its anchor switch: a fast one in the cycle after
+  // its decision, an engine run at its end. When both meet, the fast one
+  // waits in a per-side mask for a cycle with no switch.
+  logic       [NumBookSides-1:0] owed_q;
+  logic                          owed_found;
+  book_side_t                    owed_side;
+  logic                          count_valid;
+  book_side_t                    count_side;
+
+  always_comb begin
+    owed_found = 1'b0;
+    owed_side  = '0;
+    for (int s = NumBookSides - 1; s >= 0; s--) begin
+      if (owed_q[s]) begin
+        owed_found = 1'b1;
+        owed_side  = book_side_t'(s);
+      end
+    end
+    count_valid = move_sched_done_valid || slide_sched_switch_valid || owed_found;
+    count_side  = move_sched_done_valid ? move_sched_done_side :
+                  (slide_sched_switch_valid ? slide_sched_switch_side : owed_side);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      for (int s = 0; s < NumBookSides; s++) begin
+        if (count_valid && (count_side == book_side_t'(s))) owed_q[s] <= 1'b0;
+        if (move_sched_done_valid && slide_sched_switch_valid &&
+            (slide_sched_switch_side == book_side_t'(s))) begin
+          owed_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slide_regs_slide      <= 1'b0;
       slide_regs_slide_side <= '0;
     end else begin
-      slide_regs_slide <= trigger;
-      if (trigger) slide_regs_slide_side <= side;
+      slide_regs_slide <= count_valid;
+      if (count_valid) slide_regs_slide_side <= count_side;
     end
   end
 
