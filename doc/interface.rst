@@ -411,7 +411,10 @@ waits behind it. Its record therefore leaves in output cycles that
 other records leave, and its latency depends on traffic. A stopped event that
 triggers a slide that moves levels stops its book again. A slide that finds
 four slides already running waits to start, and its book is stopped in the
-same way.
+same way. An event whose book side gets its first ladder level from a
+refill in the cycle before the event's ladder cycle waits in the same buffer
+and applies in the same way, because that level's slide is decided only
+then.
 
 A side that empties loses its anchor like any other side. The first level
 created on it afterwards sets A = floor64(k) - 320, and CNT_SLIDE does not

@@ -291,14 +291,12 @@ nothing is counted in the cycle after its decision and an engine run at its
 end. When both meet in one cycle, the first waits in a per-side mask for a
 cycle with no switch.
 
-A refill append whose side's ladder is empty may set the top. Such an append
-is not passed in the cycle before a pass of an event of its book, because
-that event was placed in S+3 against the anchor that the append's slide
-would switch. The append is dropped from the pass and the refill contexts of
-its side are killed in the same cycle, so the side searches again. The
-refill takes one kill and one anchor switch per cycle. An engine kill that
-meets such a kill, or the fast one of two anchor switches in one cycle, waits
-in a per-side mask and is passed on in a later cycle, lowest side first.
+A refill append whose side's ladder is empty may set the top, and its slide
+is decided in the append's S+4, which is the S+3 of an event of its book
+started two cycles after it. That event was placed against the anchor the
+slide may switch, so it is pushed into the wait buffer in S+3 and placed
+again when it replays. No head of the append's book is taken in the
+append's cycle.
 
 Refills of a sliding side are bounded by the keys that *A* and *A'* both keep
 in the window, from the cycle the side is pending or running. A side starts

@@ -174,6 +174,12 @@ module sdw_sched
   logic         [NumBookSides-1:0]            side_moving;
   key_t         [NumBookSides-1:0]            slide_target;
 
+  // Refill engine ops
+  logic                                       refill_sel_valid;
+  book_t                                      refill_sel_book;
+  logic                                       refill_op_valid;
+  ladder_op_t                                 refill_op;
+
   // Slide engine
   logic                                       move_start_ready;
   logic                                       move_done_valid;
@@ -266,6 +272,36 @@ module sdw_sched
   end
 
   // ---------------------------------------------------------------------------
+  // Appends that may set the top
+  // ---------------------------------------------------------------------------
+  // An append into an empty ladder sets the top, and its slide may switch the
+  // anchor after the event of its book in S+2 was placed. That event is
+  // pushed into the wait buffer in S+3 and placed again when it replays, and
+  // no head of the book is taken in the append's cycle.
+  book_side_t append_side;
+  logic       append_top;
+  logic       append_stop_q;
+  book_t      append_book_q;
+
+  assign append_side = book_side(refill_op.book, refill_op.side);
+  assign append_top = !phase_odd_q && refill_op_valid && (refill_op.kind == LadAppend) &&
+                      (ladder_sched_status[append_side].count == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_stop_q <= 1'b0;
+    end else begin
+      append_stop_q <= append_top && ordtab_sched_sel_valid_s2 &&
+                       (ordtab_sched_sel_book_s2 == refill_op.book);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (append_top) append_book_q <= refill_op.book;
+  end
+
+
+  // ---------------------------------------------------------------------------
   // Replay, S+2
   // ---------------------------------------------------------------------------
   // A ready book's oldest event passes in an odd ladder cycle that no started
@@ -284,7 +320,8 @@ module sdw_sched
 
   assign replay_slot = !ordtab_sched_sel_valid_s2 ||
                        ((ordtab_sched_sel_book_s2 == wait_head_book) &&
-                        !(valid_s4 && commit_s4 && (ev_s4.book == wait_head_book)));
+                        !(valid_s4 && commit_s4 && (ev_s4.book == wait_head_book))) &&
+                       !(append_top && (refill_op.book == wait_head_book));
   assign wait_pop = !phase_odd_q && wait_head_valid && !book_stop[wait_head_book] && replay_slot &&
                     !hold_even_q[1];
 
@@ -316,7 +353,8 @@ module sdw_sched
 
   assign new_stop_s3 = ordtab_sched_valid_s3 &&
                        (replay_valid_q || book_stop[ordtab_sched_event_s3.ev.book] ||
-                        wait_waiting[ordtab_sched_event_s3.ev.book]);
+                        wait_waiting[ordtab_sched_event_s3.ev.book] ||
+                        (append_stop_q && (append_book_q == ordtab_sched_event_s3.ev.book)));
   assign replay_stop_s3 = replay_valid_q && book_stop[replay_event_q.ev.book];
   assign event_pass_s3 = (replay_valid_q && !replay_stop_s3) ||
                          (ordtab_sched_valid_s3 && !new_stop_s3);
@@ -332,14 +370,8 @@ module sdw_sched
   logic                          event_commit_s3;
   logic                          event_clear_s3;
   book_side_t                    event_side_s3;
-  logic                          refill_sel_valid;
-  book_t                         refill_sel_book;
-  logic                          refill_op_valid;
-  ladder_op_t                    refill_op;
   logic                          ovf_pick0_s3;
   logic                          ovf_pick1_s3;
-  logic                          kill_valid;
-  book_side_t                    kill_side;
   logic                          refill_find_valid;
   logic       [        CtxW-1:0] refill_find_tag;
   book_side_t                    refill_find_side;
@@ -437,8 +469,8 @@ module sdw_sched
       .sched_refill_side_block      (side_settling),
       .sched_refill_side_sliding    (side_pending | side_moving),
       .sched_refill_plan_key        (slide_target),
-      .sched_refill_kill_valid      (kill_valid),
-      .sched_refill_kill_side       (kill_side),
+      .sched_refill_kill_valid      (move_kill_valid),
+      .sched_refill_kill_side       (move_kill_side),
       .sched_refill_ovf_levels      (ovf_nonempty),
       .sched_refill_switch_valid    (tell_valid),
       .sched_refill_switch_side     (tell_side),
@@ -483,53 +515,6 @@ module sdw_sched
       .refill_regs_search           (sched_regs_refill),
       .refill_sched_hold_start      (refill_hold_start)
   );
-
-  // ---------------------------------------------------------------------------
-  // Appends that may set the top
-  // ---------------------------------------------------------------------------
-  // An append into an empty ladder sets the top, and its slide could switch
-  // the anchor after the event of its book in S+2 was placed. Such an append
-  // is left out of the pass and the side's refills are killed, so the side
-  // searches again. An engine kill in that cycle waits in a register.
-  book_side_t                    append_side;
-  logic                          append_hold;
-  logic       [NumBookSides-1:0] kill_wait_q;
-  logic                          kill_wait_found;
-  book_side_t                    kill_wait_side;
-
-  assign append_side = book_side(refill_op.book, refill_op.side);
-  assign append_hold = !phase_odd_q && refill_op_valid && (refill_op.kind == LadAppend) &&
-                       sel_valid_s2 && (sel_book_s2 == refill_op.book) &&
-                       (ladder_sched_status[append_side].count == '0);
-
-  always_comb begin
-    kill_wait_found = 1'b0;
-    kill_wait_side  = '0;
-    for (int s = NumBookSides - 1; s >= 0; s--) begin
-      if (kill_wait_q[s]) begin
-        kill_wait_found = 1'b1;
-        kill_wait_side  = book_side_t'(s);
-      end
-    end
-    kill_valid = append_hold || kill_wait_found || move_kill_valid;
-    kill_side  = append_hold ? append_side : (kill_wait_found ? kill_wait_side : move_kill_side);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_wait_q <= '0;
-    end else begin
-      for (int s = 0; s < NumBookSides; s++) begin
-        if (!append_hold && kill_wait_found && (kill_wait_side == book_side_t'(s))) begin
-          kill_wait_q[s] <= 1'b0;
-        end
-        if (move_kill_valid && (append_hold || kill_wait_found) &&
-            (move_kill_side == book_side_t'(s))) begin
-          kill_wait_q[s] <= 1'b1;
-        end
-      end
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Ladder select
@@ -585,7 +570,7 @@ module sdw_sched
       sched_ladder_op_s3.change1 = event_s3.change1;
       sched_ladder_commit_s3     = event_commit_s3;
     end else begin
-      sched_ladder_op_valid_s3 = refill_op_valid && !append_hold;
+      sched_ladder_op_valid_s3 = refill_op_valid;
     end
   end
 
