@@ -275,8 +275,10 @@ Worse           The side's best overflow key bound is above *A'* + 4,095
 ==============  ===========================================================
 
 The decision is registered at the end of S+4. A slide that moves nothing
-switches the anchor register and the guard-band bounds then, so the book's
-next event, whose S+2 is the trigger's S+4, is placed against *A'*. A slide
+takes effect from S+5: the book's next event, whose S+3 is the trigger's S+5,
+and a pass of the side in that cycle take *A'* and its bounds from the
+decision register, and the anchor register and the bounds take them at the
+end of S+5. A slide
 that moves levels sets the side's running flag and starts an engine context
 in S+5 (``sched_move_start_valid``) with *A*, *A'* and the trigger's change
 better than *A*, if there is one, as an absolute level from the ladder
@@ -288,20 +290,22 @@ anchor register and the bounds take *A'* at the end of that cycle, and the
 running flag clears with them, so the book is ready again in the next cycle.
 CNT_SLIDE counts every slide once at its anchor switch. A slide that moves
 nothing is counted in the cycle after its decision and an engine run at its
-end. When both meet in one cycle, the first waits in a per-side mask for a
-cycle with no switch.
+end. When both meet in one cycle, the fast one waits in a per-side mask for
+a cycle with no switch.
 
 A refill append whose side's ladder is empty may set the top, and its slide
-is decided in the append's S+4, which is the S+3 of an event of its book
-started two cycles after it. That event was placed against the anchor the
-slide may switch, so it is pushed into the wait buffer in S+3 and placed
+is decided in the append's S+4, which is the S+3 of an event of its book that
+was in S+2 in the append's cycle. That event was placed against the anchor
+the slide may switch, so it is pushed into the wait buffer in S+3 and placed
 again when it replays. No head of the append's book is taken in the
 append's cycle.
 
 Refills of a sliding side are bounded by the keys that *A* and *A'* both keep
 in the window, from the cycle the side is pending or running. A side starts
 no search in the cycle its slide ends or in the cycle after, because the
-anchor register takes the engine's switch only at the end of that cycle.
+anchor register takes the engine's switch only at the end of that cycle. The
+refill is told of one anchor switch per cycle, and the fast one of two
+switches in one cycle waits in a per-side mask.
 
 Events During a Slide
 ---------------------
