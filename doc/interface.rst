@@ -357,8 +357,8 @@ the slide that the event starts brings it into the window (section 5.7).
 Anchor Sliding
 --------------
 
-The touch *T* of a side is its best key. After every applied event, a side whose touch
-lies outside the guard band [*A* + 256, *A* + 511] slides its anchor to
+The touch *T* of a side is its best key. After every applied event, a side
+whose touch lies outside the guard band [*A* + 256, *A* + 511] slides its anchor to
 *A'* = floor64(*T*) - 320. Levels that leave the window are moved to the
 overflow store and overflow levels that enter it are moved into SRAM. A slide
 can move the anchor by any multiple of 64, including more than a whole window.
@@ -407,14 +407,17 @@ The stopped events wait in a buffer of 32 events shared by all books. Each
 applies no earlier than the cycle after its book's slide ends and before any
 later event of its book. It applies in an event ladder cycle that no started
 event uses, or in the cycle of a started event of its own book, which then
-waits behind it. Its record therefore leaves in output cycles that
-other records leave, and its latency depends on traffic. A stopped event that
+waits behind it. Its record therefore leaves in output cycles that other
+records leave, and its latency depends on traffic. A stopped event that
 triggers a slide that moves levels stops its book again. A slide that finds
 four slides already running waits to start, and its book is stopped in the
-same way. An event whose book side gets its first ladder level from a
-refill in the cycle before the event's ladder cycle waits in the same buffer
-and applies in the same way, because that level's slide is decided only
-then.
+same way.
+
+An event also waits in that buffer, and applies in the same way, when a side
+of its book with an empty ladder receives a refilled level in the cycle
+before the event's ladder cycle, because the slide that level may start is
+decided only then. A side's ladder is empty with levels left only after
+deletes that outrun the refill, so this is rare in normal flow.
 
 A side that empties loses its anchor like any other side. The first level
 created on it afterwards sets A = floor64(k) - 320, and CNT_SLIDE does not
