@@ -358,8 +358,8 @@ Anchor Sliding
 --------------
 
 The touch *T* of a side is its best key. After every applied event, a side
-whose touch lies outside the guard band [*A* + 256, *A* + 511] slides its anchor to
-*A'* = floor64(*T*) - 320. Levels that leave the window are moved to the
+whose touch lies outside the guard band [*A* + 256, *A* + 511] slides its
+anchor to *A'* = floor64(*T*) - 320. Levels that leave the window are moved to the
 overflow store and overflow levels that enter it are moved into SRAM. A slide
 can move the anchor by any multiple of 64, including more than a whole window.
 A side whose window holds no level while the overflow store still holds some
