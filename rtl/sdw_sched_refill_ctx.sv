@@ -512,7 +512,7 @@ module sdw_sched_refill_ctx
     // Free slots in order, and a level that finds none caps the context
     merge_slot = '0;
     for (int f = 0; f < 2; f++) begin
-      merge_take[f] = (2'(f) < refill_ctx_ovf_num) && (merge_count[f] != '0) &&
+      merge_take[f] = merge && (2'(f) < refill_ctx_ovf_num) && (merge_count[f] != '0) &&
                       key_lt(search_q, merge_level[f].key) &&
                       !(merge_cap_valid && !key_lt(merge_level[f].key, merge_cap_key));
     end
