@@ -151,9 +151,10 @@ slot. A new level inside the context's range takes a free slot. When all four
 are taken, the new level replaces the deepest one if it is better and the
 context is capped at the level it could not keep. When the bitmap result
 arrives, the found keys take the slots, and of the levels created while the
-search was in flight only the best one is kept, while the context is capped at
-the second. A stream of new levels just past the horizon therefore still lets
-every search hand over at least one level. A search then follows from a
+search was in flight the best two are kept when they fit beside the found
+ones, and otherwise only the best one. The context is capped at the first
+created level it does not keep. A stream of new levels just past the horizon
+therefore still lets every search hand over at least one level. A search then follows from a
 capped context's last level while it drains, once the side's ladder holds
 fewer than 34 levels. A full side leaves the spare contexts to other sides. A
 context is reissued only when its search key no longer equals the ladder's
@@ -190,8 +191,13 @@ added to the found levels as they are merged, and a level that pass created
 caps the context. A context that continues from an overflow level searches the
 overflow store at once, without a window search. When a result returns two
 levels and more may follow, and its context holds no other level, the next
-overflow search of the side is started in the same cycle from the second level,
-so one side can take two overflow levels every 4 cycles. A capped context of a
+overflow search of the side is issued in the same cycle from the second level.
+When no other context waits for the port, that search is requested in the same
+cycle as well, from the result alone, so one side can take two overflow levels
+every 2 cycles. The request is not derived from the issue logic, because that
+logic depends on the move engine's kill, which depends on the overflow port.
+It counts only when the issue takes the same side, and its result is dropped
+otherwise. A capped context of a
 side that holds overflow levels is not followed by a search. It drains first,
 and the next search then starts from the ladder's horizon. A context waiting
 for an overflow search, or ending on an overflow level, is cancelled when its
@@ -228,7 +234,7 @@ Cycle           Owner
 S+3 (odd)       First overflow change of the event, or the clear of a book
 S+4 (even)      Second overflow change of a modify
 Any free cycle  Slide engine, then a held write beyond the window, then a
-                refill search, then the snapshot walk
+                refill search (even cycles only), then the snapshot walk
 ==============  ===========================================================
 
 A held change is always in the ladder, so its store part is an absolute

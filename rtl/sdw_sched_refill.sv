@@ -690,9 +690,25 @@ module sdw_sched_refill
 
   // Searches start in even cycles only, so that every result lands in an
   // even cycle, when no live pass meets the merge
-  assign refill_ovf_find_valid  = ovf_found && !sched_refill_phase_odd;
-  assign refill_ovf_find_side   = ctx_side[ovf_ctx];
-  assign refill_ovf_find_key    = ctx_search[ovf_ctx];
+  // An overflow result that starts the next search of its side asks for
+  // that search in the same cycle when no other context waits, so that one
+  // side takes two overflow levels every 2 cycles. The request is made from
+  // the result alone, because the issue logic depends on the move engine's
+  // kill, which depends on the overflow port. It counts only when the issue
+  // really takes that side, and is otherwise dropped.
+  logic            ovf_direct;
+  logic            ovf_direct_taken;
+  book_side_t      ovf_direct_side;
+  logic [CtxW-1:0] ovf_pick;
+
+  assign ovf_direct       = (chain_ovf_early != '0) && !ovf_found && free_found;
+  assign ovf_direct_side  = ctx_side[ovf_return_ctx];
+  assign ovf_direct_taken = ovf_direct && issue && issue_ovf && (issue_side == ovf_direct_side);
+  assign ovf_pick         = ovf_found ? ovf_ctx : free_ctx;
+
+  assign refill_ovf_find_valid  = (ovf_found && !sched_refill_phase_odd) || ovf_direct;
+  assign refill_ovf_find_side   = ovf_found ? ctx_side[ovf_ctx] : ovf_direct_side;
+  assign refill_ovf_find_key    = ovf_found ? ctx_search[ovf_ctx] : sched_refill_ovf_level1.key;
   assign refill_ovf_find_urgent = ovf_found && (ovf_age_q == OvfAgeW'(OvfPatience));
 
   assign ovf_return_valid = sched_refill_ovf_valid && ovf_flight_valid_q[1];
@@ -702,13 +718,14 @@ module sdw_sched_refill
     if (!rst_n) begin
       ovf_flight_valid_q <= '0;
     end else begin
-      ovf_flight_valid_q[0] <= sched_refill_ovf_grant && !ctx_restart[ovf_ctx];
+      ovf_flight_valid_q[0] <= sched_refill_ovf_grant &&
+                               (ovf_found ? !ctx_restart[ovf_pick] : ovf_direct_taken);
       ovf_flight_valid_q[1] <= ovf_flight_valid_q[0] && !ctx_restart[ovf_flight_ctx_q[0]];
     end
   end
 
   always_ff @(posedge clk) begin
-    ovf_flight_ctx_q[0] <= ovf_ctx;
+    ovf_flight_ctx_q[0] <= ovf_pick;
     ovf_flight_ctx_q[1] <= ovf_flight_ctx_q[0];
   end
 
@@ -803,7 +820,8 @@ module sdw_sched_refill
                              (ctx_side[i][BookSideW-1:1] == sched_refill_clear_book_s3)) ||
                             (sched_refill_kill_valid && (ctx_side[i] == sched_refill_kill_side));
       ctx_append[i] = refill_sched_op_valid && (append_ctx_q == CtxW'(i));
-      ctx_ovf_grant[i] = sched_refill_ovf_grant && (ovf_ctx == CtxW'(i));
+      ctx_ovf_grant[i] = sched_refill_ovf_grant && (ovf_pick == CtxW'(i)) &&
+                         (ovf_found || ovf_direct_taken);
       ctx_ovf_return[i] = ovf_return_valid && (ovf_return_ctx == CtxW'(i));
       ctx_restart[i] = ctx_issue[i] || ctx_kill[i];
       ctx_narrow[i] = issue && issue_pred_valid && (issue_pred == CtxW'(i)) &&

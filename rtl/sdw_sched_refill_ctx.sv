@@ -333,10 +333,10 @@ module sdw_sched_refill_ctx
   // Bitmap result
   // ---------------------------------------------------------------------------
   // The first context of a pair takes found levels 0 and 1 and its partner
-  // levels 2 and 3, while a context without a partner takes all four. A
-  // level created after the bitmap read is kept only when it is the best
-  // such level, and the context is capped at the second, so that a stream of
-  // new levels past the horizon cannot stop the refill.
+  // levels 2 and 3, while a context without a partner takes all four. Of the
+  // levels created while the search was in flight, the best one or two are
+  // kept and the context is capped at the next, so that a stream of new
+  // levels past the horizon cannot stop the refill.
   logic                    form;
   logic                    form_second;
   logic                    form_empty;
@@ -362,6 +362,15 @@ module sdw_sched_refill_ctx
   count_t                  keep_count;
   logic                    keep_next_valid;
   key_t                    keep_next_key;
+  qty_t                    keep_next_qty;
+  count_t                  keep_next_count;
+  logic                    keep_next_ovf;
+  slot_mask_t              keep_third;
+  logic                    keep_pair;
+  logic                    pair_cap_valid;
+  key_t                    pair_cap_key;
+  logic       [FoundW-1:0] pair_take;
+  logic       [       2:0] pair_count;
   logic       [       2:0] keep_slot;
   logic                    keep_fits;
   logic                    keep_cap_valid;
@@ -429,7 +438,34 @@ module sdw_sched_refill_ctx
     end
     keep_next_valid = |keep_next;
     keep_next_key = key_of(keep_next, slot_key_q);
-    if (keep_next_valid && (!form_cap_valid || key_lt(keep_next_key, form_cap_key))) begin
+    keep_next_qty = '0;
+    keep_next_count = '0;
+    keep_next_ovf = |(keep_next & slot_ovf_q);
+    for (int s = 0; s < Entries; s++) begin
+      keep_next_qty   = keep_next_qty | (slot_qty_q[s] & {QtyW{keep_next[s]}});
+      keep_next_count = keep_next_count | (slot_count_q[s] & {CountW{keep_next[s]}});
+    end
+    keep_third = best_of(keep_candidate & ~keep_best & ~keep_next, slot_before);
+
+    // Two created levels are kept when they fit beside the found ones, and
+    // the context is then capped at the third
+    pair_cap_valid = form_cap_valid;
+    pair_cap_key   = form_cap_key;
+    if ((keep_third != '0) &&
+        (!pair_cap_valid || key_lt(key_of(keep_third, slot_key_q), pair_cap_key))) begin
+      pair_cap_valid = 1'b1;
+      pair_cap_key   = key_of(keep_third, slot_key_q);
+    end
+    pair_count = '0;
+    for (int f = 0; f < FoundW; f++) begin
+      pair_take[f] = (3'(f) < form_count) &&
+                     !(pair_cap_valid && !key_lt(form_keys[f], pair_cap_key));
+      pair_count   = pair_count + 3'(pair_take[f]);
+    end
+    keep_pair = keep_next_valid && ((pair_count + 3'd2) <= 3'(Entries));
+
+    if (keep_next_valid && !keep_pair &&
+        (!form_cap_valid || key_lt(keep_next_key, form_cap_key))) begin
       form_cap_valid = 1'b1;
       form_cap_key   = keep_next_key;
     end
@@ -446,7 +482,12 @@ module sdw_sched_refill_ctx
     keep_fits      = keep_valid;
     keep_cap_valid = 1'b0;
     keep_cap_key   = keep_key;
-    if (keep_valid && (keep_slot == 3'(Entries))) begin
+    if (keep_pair) begin
+      form_take      = pair_take;
+      keep_slot      = pair_count;
+      form_cap_valid = pair_cap_valid;
+      form_cap_key   = pair_cap_key;
+    end else if (keep_valid && (keep_slot == 3'(Entries))) begin
       if (key_lt(keep_key, form_keys[Entries-1])) begin
         keep_slot      = 3'(Entries - 1);
         keep_cap_valid = 1'b1;
@@ -668,7 +709,8 @@ module sdw_sched_refill_ctx
         slot_valid_next[s] = (s == 0) && issue_create;
       end else if (form) begin
         slot_valid_next[s] = ((s < FoundW) && form_take[s]) ||
-                             (keep_fits && (keep_slot == 3'(s)));
+                             (keep_fits && (keep_slot == 3'(s))) ||
+                             (keep_pair && ((keep_slot + 3'd1) == 3'(s)));
       end else if (merge_slot[0][s] || merge_slot[1][s] || create_slot[s]) begin
         slot_valid_next[s] = 1'b1;
       end else begin
@@ -687,8 +729,10 @@ module sdw_sched_refill_ctx
 
   for (genvar s = 0; s < Entries; s++) begin : g_slot
     logic form_kept;
+    logic form_kept_next;
 
-    assign form_kept  = keep_fits && (keep_slot == 3'(s));
+    assign form_kept      = keep_fits && (keep_slot == 3'(s));
+    assign form_kept_next = keep_pair && ((keep_slot + 3'd1) == 3'(s));
 
     always_ff @(posedge clk) begin
       if (slot_load[s]) begin
@@ -700,12 +744,14 @@ module sdw_sched_refill_ctx
           slot_qty_q[s]    <= issue_change.dqty[QtyW-1:0];
           slot_count_q[s]  <= count_delta(issue_change.dcount);
         end else if (form) begin
-          slot_key_q[s]    <= form_kept ? keep_key : form_keys[s%FoundW];
-          slot_known_q[s]  <= form_kept;
+          slot_key_q[s]    <= form_kept_next ? keep_next_key :
+                              form_kept ? keep_key : form_keys[s%FoundW];
+          slot_known_q[s]  <= form_kept || form_kept_next;
           slot_issued_q[s] <= 1'b0;
-          slot_ovf_q[s]    <= form_kept && |(keep_best & slot_ovf_q);
-          slot_qty_q[s]    <= keep_qty;
-          slot_count_q[s]  <= keep_count;
+          slot_ovf_q[s]    <= form_kept_next ? keep_next_ovf :
+                              (form_kept && |(keep_best & slot_ovf_q));
+          slot_qty_q[s]    <= form_kept_next ? keep_next_qty : keep_qty;
+          slot_count_q[s]  <= form_kept_next ? keep_next_count : keep_count;
         end else if (merge_slot[0][s] || merge_slot[1][s]) begin
           slot_key_q[s]    <= merge_slot[0][s] ? merge_level[0].key : merge_level[1].key;
           slot_known_q[s]  <= 1'b1;
@@ -839,7 +885,9 @@ module sdw_sched_refill_ctx
     if (!rst_n) begin
       ovf_sent_q <= 1'b0;
     end else begin
-      if (refill_ctx_issue || merge) begin
+      if (refill_ctx_issue) begin
+        ovf_sent_q <= refill_ctx_ovf_grant;
+      end else if (merge) begin
         ovf_sent_q <= 1'b0;
       end else if (refill_ctx_ovf_grant) begin
         ovf_sent_q <= 1'b1;

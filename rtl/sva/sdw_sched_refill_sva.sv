@@ -199,7 +199,7 @@ bind sdw_sched sdw_sched_refill_sva #(
     .side_moving           (side_moving),
     .refill_ovf_find_valid (u_refill.refill_ovf_find_valid),
     .refill_ovf_find_urgent(u_refill.refill_ovf_find_urgent),
-    .ovf_ctx               (u_refill.ovf_ctx),
+    .ovf_ctx               (u_refill.ovf_pick),
     .sched_refill_ovf_grant(u_refill.sched_refill_ovf_grant),
     .sched_refill_ovf_valid(u_refill.sched_refill_ovf_valid),
     .ovf_flight_valid_q    (u_refill.ovf_flight_valid_q),

@@ -9,6 +9,8 @@ longint refill_capped_chains;
 longint refill_ovf_overlaps;
 longint refill_ovf_urgent_grants;
 longint refill_ovf_early_chains;
+longint refill_hold_cycles;
+longint refill_ovf_direct;
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -16,6 +18,8 @@ always @(posedge clk) begin
     if (u_sched.refill_ovf_grant && (|u_sched.u_refill.ovf_flight_valid_q)) refill_ovf_overlaps++;
     if (u_sched.refill_ovf_grant && u_sched.refill_ovf_urgent) refill_ovf_urgent_grants++;
     if (u_sched.u_refill.issue && (|u_sched.u_refill.chain_ovf_early)) refill_ovf_early_chains++;
+    if (u_sched.u_refill.refill_sched_hold_start) refill_hold_cycles++;
+    if (u_sched.refill_ovf_grant && u_sched.u_refill.ovf_direct_taken) refill_ovf_direct++;
   end
 end
 
@@ -174,4 +178,6 @@ task automatic refill_cases();
   $display("refill: capped-tail chains %0d, overlapping overflow searches %0d, urgent grants %0d, early overflow chains %0d",
            refill_capped_chains, refill_ovf_overlaps, refill_ovf_urgent_grants,
            refill_ovf_early_chains);
+  $display("refill: start holds %0d cycles, overflow searches granted at issue %0d",
+           refill_hold_cycles, refill_ovf_direct);
 endtask
