@@ -519,7 +519,6 @@ module sdw_sched_refill
 
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
-      side_killed[s] = sched_refill_kill_valid && (sched_refill_kill_side == book_side_t'(s));
       side_active[s] = '0;
       tail_ctx[s]    = '0;
       for (int i = 0; i < NumContexts; i++) begin
@@ -586,6 +585,14 @@ module sdw_sched_refill
                          !ctx_cap_valid[tail_ctx[s]] &&
                          key_gt(ctx_end_key[tail_ctx[s]], ctx_search[tail_ctx[s]])));
       side_key[s] = (side_active[s] != '0) ? chain_key[s] : ladder_refill_status[s].horizon;
+    end
+  end
+
+  // Kept apart from the chain terms above, which the overflow request reads,
+  // because the move engine's kill depends on the overflow port
+  always_comb begin
+    for (int s = 0; s < NumBookSides; s++) begin
+      side_killed[s] = sched_refill_kill_valid && (sched_refill_kill_side == book_side_t'(s));
       side_bounded[s] = bound_valid_q[s] && !side_killed[s] &&
                         !key_lt(side_key[s], bound_low_q[s]) &&
                         key_lt(side_key[s], bound_high_q[s]) &&
