@@ -11,6 +11,7 @@ module sdw_ordtab
     input logic                  ingress_ordtab_valid_s0,
     input event_t                ingress_ordtab_event_s0,
     input epoch_t [NumBooks-1:0] ingress_ordtab_epochs,
+    input logic   [NumBooks-1:0] ingress_ordtab_stale_books,
 
     output logic       ordtab_ingress_init_done,
     output stale_req_t ordtab_ingress_stale,
@@ -224,6 +225,18 @@ module sdw_ordtab
   end
 
   // ---------------------------------------------------------------------------
+  // Stale books
+  // ---------------------------------------------------------------------------
+  // Ways and stash entries of a stale book count as free, like those of an
+  // old epoch, so that late writes of a stale book cannot crowd other books.
+  // Ways and stash take the flags of S+1 so that both see one view.
+  logic [NumBooks-1:0] book_stale_q;
+  logic [NumBooks-1:0] book_stale;
+  logic [NumBooks-1:0] book_stale_s2;
+
+  assign book_stale = book_stale_q | ingress_ordtab_stale_books;
+
+  // ---------------------------------------------------------------------------
   // Stage S+1: new-price keys and quantity terms
   // ---------------------------------------------------------------------------
   logic                       valid_s2;
@@ -251,6 +264,7 @@ module sdw_ordtab
       new_key_s2[1]   <= price_to_key(SideAsk, event_s1.price);
       new_qty_neg_s2  <= -delta_qty_t'(event_s1.qty);
       new_qty_zero_s2 <= (event_s1.qty == '0);
+      book_stale_s2   <= book_stale;
     end
   end
 
@@ -276,24 +290,25 @@ module sdw_ordtab
   logic                     stash_clear_s2;
 
   sdw_ordtab_stash u_stash (
-      .clk                    (clk),
-      .rst_n                  (rst_n),
-      .ingress_ordtab_epochs  (ingress_ordtab_epochs),
-      .lookup_valid_s1        (lookup_s1),
-      .lookup_book_s1         (event_s1.book),
-      .lookup_epoch_s1        (event_s1.epoch),
-      .lookup_order_id_s1     (event_s1.order_id),
-      .stash_hit_s2           (stash_hit_s2),
-      .stash_hit_index_s2     (stash_hit_index_s2),
-      .stash_hit_entry_s2     (stash_hit_entry_s2),
-      .stash_free_any_s2      (stash_free_any_s2),
-      .stash_free_index_s2    (stash_free_index_s2),
-      .update_valid_s2        (stash_update_s2),
-      .update_index_s2        (stash_index_s2),
-      .update_entry_s2        (stash_entry_s2),
-      .clear_valid_s2         (stash_clear_s2),
-      .clear_book_s2          (event_s2.book),
-      .ordtab_regs_stash_count(ordtab_regs_stash_count)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ingress_ordtab_epochs   (ingress_ordtab_epochs),
+      .ordtab_stash_stale_books(book_stale),
+      .lookup_valid_s1         (lookup_s1),
+      .lookup_book_s1          (event_s1.book),
+      .lookup_epoch_s1         (event_s1.epoch),
+      .lookup_order_id_s1      (event_s1.order_id),
+      .stash_hit_s2            (stash_hit_s2),
+      .stash_hit_index_s2      (stash_hit_index_s2),
+      .stash_hit_entry_s2      (stash_hit_entry_s2),
+      .stash_free_any_s2       (stash_free_any_s2),
+      .stash_free_index_s2     (stash_free_index_s2),
+      .update_valid_s2         (stash_update_s2),
+      .update_index_s2         (stash_index_s2),
+      .update_entry_s2         (stash_entry_s2),
+      .clear_valid_s2          (stash_clear_s2),
+      .clear_book_s2           (event_s2.book),
+      .ordtab_regs_stash_count (ordtab_regs_stash_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -315,7 +330,8 @@ module sdw_ordtab
       for (int w = 0; w < OrdWays; w++) begin
         cand[h*OrdWays+w] = set_data_s2[h][w];
         way_live[h][w] = set_data_s2[h][w].valid
-            && (set_data_s2[h][w].epoch == ingress_ordtab_epochs[set_data_s2[h][w].book]);
+            && (set_data_s2[h][w].epoch == ingress_ordtab_epochs[set_data_s2[h][w].book])
+            && !book_stale_s2[set_data_s2[h][w].book];
       end
     end
     cand[StashCand] = stash_hit_entry_s2;
@@ -415,7 +431,6 @@ module sdw_ordtab
   // ---------------------------------------------------------------------------
   // Stage S+2: resolve
   // ---------------------------------------------------------------------------
-  logic         [ NumBooks-1:0] book_stale_q;
   level_event_t                 result_s2;
   error_e                       error_s2;
   logic                         error_raise_s2;
@@ -465,7 +480,7 @@ module sdw_ordtab
     if (valid_s2 && !event_s2.drop && (event_s2.event_type == EvClear)) begin
       stale_clear_s2 = 1'b1;
       stash_clear_s2 = 1'b1;
-    end else if (lookup_s2 && book_stale_q[event_s2.book]) begin
+    end else if (lookup_s2 && book_stale_s2[event_s2.book]) begin
       result_s2.ev.drop  = 1'b1;
       result_s2.ev.stale = 1'b1;
       result_s2.ev.error = ErrNone;

@@ -9,6 +9,7 @@ module sdw_ordtab_stash
     input logic rst_n,
 
     input epoch_t [NumBooks-1:0] ingress_ordtab_epochs,
+    input logic   [NumBooks-1:0] ordtab_stash_stale_books,
 
     // Lookup, compared in S+1 and returned in S+2
     input  logic                      lookup_valid_s1,
@@ -44,7 +45,8 @@ module sdw_ordtab_stash
       entry_q[i] = entry_data_q[i];
       entry_q[i].valid = entry_valid_q[i];
       entry_live[i]    = entry_valid_q[i]
-          && (entry_q[i].epoch == ingress_ordtab_epochs[entry_q[i].book]);
+          && (entry_q[i].epoch == ingress_ordtab_epochs[entry_q[i].book])
+          && !ordtab_stash_stale_books[entry_q[i].book];
     end
   end
 

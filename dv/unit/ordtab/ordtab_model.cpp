@@ -84,6 +84,7 @@ struct Event {
   int drop = 0;
   int stale = 0;
   int error = 0;
+  int mark = -1;  // book whose ingress stale flag rises just before this event
 };
 
 struct Change {
@@ -150,6 +151,7 @@ class Model {
     for (int b = 0; b < kBooks; b++) {
       epoch_[b] = 0;
       stale_[b] = false;
+      late_stale_[b] = false;
       clears_[b] = 0;
       orders_[b].clear();
       ids_[b].clear();
@@ -158,7 +160,8 @@ class Model {
   }
 
   int epoch(int book) const { return epoch_[book]; }
-  bool stale(int book) const { return stale_[book]; }
+  bool stale(int book) const { return stale_[book] || late_stale_[book]; }
+  void mark_stale(int book) { late_stale_[book] = true; }
   int clears(int book) const { return clears_[book]; }
   size_t live(int book) const { return ids_[book].size(); }
   bool has(int book, uint64_t id) const { return orders_[book].count(id) != 0; }
@@ -181,6 +184,8 @@ class Model {
   int written_half = -1;
   int written_set = -1;
   bool used_stash = false;
+  int reused_ways = 0;
+  int reused_stash = 0;
 
   Expect apply(const Event &ev) {
     written_half = -1;
@@ -195,6 +200,7 @@ class Model {
     if (ev.type == kClear) {
       epoch_[b] = ev.epoch;
       stale_[b] = false;
+      late_stale_[b] = false;
       clears_[b]++;
       orders_[b].clear();
       ids_[b].clear();
@@ -210,7 +216,7 @@ class Model {
     }
     if (ev.type < kAdd || ev.type > kExecute) return x;
 
-    if (stale_[b]) {
+    if (stale(b)) {
       x.ev.drop = 1;
       x.ev.stale = 1;
       x.ev.error = kErrNone;
@@ -303,7 +309,14 @@ class Model {
  private:
   Slot &slot(int half, int set, int way) { return sets_[(half * kSets + set) * kWays + way]; }
 
-  bool is_live(const Slot &s) const { return s.valid && s.epoch == epoch_[s.book]; }
+  // Entries of a stale book count as free, as those of an old epoch do
+  bool is_live(const Slot &s) const {
+    return s.valid && s.epoch == epoch_[s.book] && !stale(s.book);
+  }
+
+  bool held_by_stale(const Slot &s) const {
+    return s.valid && s.epoch == epoch_[s.book] && stale(s.book);
+  }
 
   // A set write drops the ways of dead epochs
   void touch_set(const Order &o) {
@@ -341,12 +354,14 @@ class Model {
       o.half = h;
       o.set = set[h];
       o.way = way;
+      if (held_by_stale(slot(h, set[h], way))) reused_ways++;
       touch_set(o);
       slot(h, set[h], way) = fresh;
     } else {
       int entry = 0;
       while (entry < kStash && is_live(stash_[entry])) entry++;
       if (entry == kStash) return false;
+      if (held_by_stale(stash_[entry])) reused_stash++;
       o.half = 2;
       o.way = entry;
       stash_[entry] = fresh;
@@ -380,6 +395,7 @@ class Model {
   Slot stash_[kStash];
   int epoch_[kBooks];
   bool stale_[kBooks];
+  bool late_stale_[kBooks];
   int clears_[kBooks];
   std::unordered_map<uint64_t, Order> orders_[kBooks];
   std::unordered_map<uint64_t, size_t> where_[kBooks];
@@ -456,7 +472,7 @@ struct Item {
   int target = 0;
 };
 
-enum Phase { kDirected, kCollide, kSameSet, kWrap, kRace, kWrapRace, kRate, kRandom, kFill, kFinished };
+enum Phase { kDirected, kCollide, kStale, kSameSet, kWrap, kRace, kWrapRace, kRate, kRandom, kFill, kFinished };
 
 // Scrubber engine states as seen through the testbench
 enum HalfState { kHalfDone = 0, kHalfRead = 1, kHalfFresh = 2, kHalfHeld = 3 };
@@ -489,6 +505,7 @@ const char *phase_name(Phase p) {
   switch (p) {
     case kDirected: return "directed";
     case kCollide: return "stash";
+    case kStale: return "stale";
     case kSameSet: return "same-set";
     case kWrap: return "wrap";
     case kRace: return "race";
@@ -594,6 +611,10 @@ class Bench {
                          !ev.drop && !last_ev_.drop;
     const bool same_set = cycle == last_cycle_ + 2 && !ev.drop && last_half_ >= 0 &&
                           static_cast<int>(last_half_ == 0 ? hash0(ev.book, ev.id) : hash1(ev.book, ev.id)) == last_set_;
+    if (ev.mark >= 0) {
+      model_.mark_stale(ev.mark);
+      stale_marks_++;
+    }
     Expect x = model_.apply(ev);
     x.start = cycle;
     if (race_probe_) {
@@ -852,6 +873,11 @@ class Bench {
     report_pass("idle", idle_stats_);
     report_pass("rate, half the events write", rate_stats_[0]);
     report_pass("rate, every event writes", rate_stats_[1]);
+    std::printf("ordtab: stale marks %d, adds placed over a stale book's way %d, stash entry %d\n",
+                stale_marks_, model_.reused_ways, model_.reused_stash);
+    if (model_.reused_ways == 0 || model_.reused_stash == 0) {
+      fail(-1, "no add was placed over a stale book's way and stash entry");
+    }
     if (waits_ == 0) fail(-1, "no clear was ever blocked");
     if (cancels_[1] < kRaceRounds) fail(-1, "a directed race round did not cancel its scrub write");
     std::printf("ordtab: race-wrap scrub writes cancelled %d in %d rounds\n", cancels_[2], kWrapRaceRounds);
@@ -887,6 +913,11 @@ class Bench {
     item.action = kSend;
     item.ev = make(type, book, id, side, price, qty);
     script_.push_back(item);
+  }
+
+  void send_marked(int type, int book, uint64_t id, int side, int32_t price, uint32_t qty, int mark) {
+    send(type, book, id, side, price, qty);
+    script_.back().ev.mark = mark;
   }
 
   void send_dropped(int type, int book, int kind) {
@@ -953,6 +984,11 @@ class Bench {
         build_collide();
         return true;
       case kCollide:
+        phase_ = kStale;
+        reset();
+        build_stale();
+        return true;
+      case kStale:
         phase_ = kSameSet;
         reset();
         build_tie();
@@ -1157,6 +1193,63 @@ class Bench {
     for (size_t i = 0; i < 8; i++) send(kExecute, 1, b[14 - i], 0, 0, 3);
     send(kExecute, 2, c[0], 0, 0, 5);
     send(kAdd, 2, c[0], 0, 0, 5);
+    idle(4);
+  }
+
+  // Ways and stash entries of a stale book are free for other books. A book
+  // goes stale by an error here or by its ingress flag, which can rise while
+  // events of the book are already past ingress.
+  void build_stale() {
+    const int s0 = 0x0456, s1 = 0x1bcd;
+
+    // Book 3 fills both sets and 12 stash entries, book 4 the last 4
+    std::vector<uint64_t> a = colliding(3, s0, s1, 20);
+    std::vector<uint64_t> b = colliding(4, s0, s1, 4);
+    for (size_t i = 0; i < a.size(); i++) send(kAdd, 3, a[i], 0, 600 + i, 5);
+    for (size_t i = 0; i < b.size(); i++) send(kAdd, 4, b[i], 1, 700 + i, 6);
+    idle(3);
+
+    // Book 3 turns stale behind a modify that still writes its set
+    send(kModify, 3, a[0], 0, 650, 9);
+    send_marked(kModify, 3, a[1], 0, 651, 9, 3);
+    idle(3);
+
+    // Book 7 takes every way and entry that book 3 held, then book 5 finds none
+    std::vector<uint64_t> d = colliding(7, s0, s1, 20);
+    for (size_t i = 0; i < d.size(); i++) send(kAdd, 7, d[i], 1, 800 + i, 7);
+    send(kAdd, 5, colliding(5, s0, s1, 1)[0], 0, 850, 8);
+    send(kModify, 7, d[2], 1, 801, 3);
+    send(kExecute, 7, d[9], 0, 0, 2);
+    send(kDelete, 7, d[10], 0, 0, 0);
+    send(kDelete, 3, a[2], 0, 0, 0);
+    idle(3);
+
+    // Book 3 recovers by a clear and adds again
+    send(kClear, 3, 0, 0, 0, 0);
+    send(kClear, 5, 0, 0, 0, 0);
+    send(kClear, 7, 0, 0, 0, 0);
+    for (size_t i = 0; i < 6; i++) send(kAdd, 3, a[i], 0, 610 + i, 4);
+    idle(4);
+
+    // Ways of a book marked by another book's event, then stash entries of a
+    // book that an over-execute has just made stale, taken at once
+    reset();
+    const int t0 = 0x0a0a, t1 = 0x1717;
+    std::vector<uint64_t> e = colliding(8, t0, t1, 8);
+    std::vector<uint64_t> g = colliding(9, t0, t1, 16);
+    std::vector<uint64_t> h = colliding(10, t0, t1, 1);
+    std::vector<uint64_t> k = colliding(11, t0, t1, 12);
+    for (size_t i = 0; i < e.size(); i++) send(kAdd, 8, e[i], 0, 900, 1);
+    for (size_t i = 0; i < g.size(); i++) send(kAdd, 9, g[i], 1, 901, 2);
+    send_marked(kAdd, 10, h[0], 0, 902, 3, 8);
+    send(kExecute, 9, g[0], 0, 0, 3);
+    for (size_t i = 0; i < k.size(); i++) send(kAdd, 11, k[i], 1, 903, 4);
+    send(kDelete, 8, e[0], 0, 0, 0);
+    send(kModify, 10, h[0], 0, 904, 5);
+    idle(3);
+    send(kClear, 8, 0, 0, 0, 0);
+    send(kClear, 9, 0, 0, 0, 0);
+    for (size_t i = 0; i < 4; i++) send(kAdd, 8, e[i], 0, 905, 6);
     idle(4);
   }
 
@@ -1621,6 +1714,7 @@ class Bench {
     } else {
       send(kDelete, book, id, side, static_cast<int32_t>(rng_()), static_cast<uint32_t>(rng_()));
     }
+    if (pick(1000) < 1) script_.back().ev.mark = static_cast<int>(pick(kBooks));
     last_valid_ = true;
     last_book_ = book;
     last_id_ = id;
@@ -1660,6 +1754,7 @@ class Bench {
   int random_left_ = 0;
   int since_reset_ = 0;
   int fill_stash_full_ = 0;
+  int stale_marks_ = 0;
   int raised_[16] = {};
   int64_t last_cycle_ = -100;
   Event last_ev_;
@@ -1729,7 +1824,7 @@ extern "C" void ot_setup(int seed, int random_events) {
 
 extern "C" int ot_next(long long cycle, int *type, int *type_valid, int *book, int *side,
                        long long *id, int *price, int *qty, int *seq, long long *stamp, int *epoch,
-                       int *drop, int *stale, int *error) {
+                       int *drop, int *stale, int *error, int *stale_mark) {
   Event ev;
   int action = bench->next(cycle, ev);
   *type = ev.type;
@@ -1745,6 +1840,7 @@ extern "C" int ot_next(long long cycle, int *type, int *type_valid, int *book, i
   *drop = ev.drop;
   *stale = ev.stale;
   *error = ev.error;
+  *stale_mark = ev.mark;
   return action;
 }
 

@@ -26,7 +26,8 @@ module tb_ordtab;
     output int epoch,
     output int drop,
     output int stale,
-    output int error
+    output int error,
+    output int stale_mark
   );
   import "DPI-C" function void ot_check(
     input longint cycle,
@@ -95,6 +96,8 @@ module tb_ordtab;
   logic                        valid_s0;
   event_t                      event_s0;
   epoch_t       [NumBooks-1:0] epochs;
+  logic         [NumBooks-1:0] stale_books;
+  logic         [NumBooks-1:0] stale_next;
   logic                        init_done;
   stale_req_t                  stale;
   logic                        sel_valid_s2;
@@ -111,6 +114,7 @@ module tb_ordtab;
       .ingress_ordtab_valid_s0   (valid_s0),
       .ingress_ordtab_event_s0   (event_s0),
       .ingress_ordtab_epochs     (epochs),
+      .ingress_ordtab_stale_books(stale_books),
       .ordtab_ingress_init_done  (init_done),
       .ordtab_ingress_stale      (stale),
       .ordtab_sched_sel_valid_s2 (sel_valid_s2),
@@ -162,7 +166,7 @@ module tb_ordtab;
   int random_events;
   int action;
   int f_type, f_type_valid, f_book, f_side, f_price, f_qty, f_seq, f_epoch;
-  int f_drop, f_stale, f_error;
+  int f_drop, f_stale, f_error, f_mark;
   longint f_id, f_stamp;
   longint release_cycle;
   longint last_start;
@@ -178,6 +182,8 @@ module tb_ordtab;
     valid_s0 = 1'b0;
     checking = 1'b0;
     epochs = '0;
+    stale_books = '0;
+    stale_next = '0;
     clear_pending = 1'b0;
     repeat (4) begin
       @(negedge clk);
@@ -199,6 +205,9 @@ module tb_ordtab;
     last_start = -100;
     valid_s0 = 1'b0;
     event_s0 = '0;
+    epochs = '0;
+    stale_books = '0;
+    stale_next = '0;
     @(negedge clk);
     do_reset();
 
@@ -213,6 +222,14 @@ module tb_ordtab;
       if (clear_pending) begin
         epochs[clear_book] = clear_epoch;
         clear_pending = 1'b0;
+      end
+
+      // Stale flags as ingress keeps them: a request of the current epoch
+      // sets the flag from the next cycle, and a clear started in the same
+      // cycle wins
+      stale_books = stale_next;
+      if (stale.valid && (stale.epoch == epochs[stale.book])) begin
+        stale_next[stale.book] = 1'b1;
       end
 
       // Initialization
@@ -253,7 +270,8 @@ module tb_ordtab;
             f_epoch,
             f_drop,
             f_stale,
-            f_error
+            f_error,
+            f_mark
         );
         if (action == ActSend) begin
           valid_s0            = 1'b1;
@@ -272,10 +290,18 @@ module tb_ordtab;
           event_s0.stale      = f_stale[0];
           event_s0.error      = error_e'(f_error);
           last_start          = cycle;
+
+          // A flag raised from elsewhere rises in S or S+1 of the event it
+          // precedes, both of which the event's S+1 view takes
+          if (f_mark >= 0) begin
+            stale_next[f_mark] = 1'b1;
+            if ($urandom_range(1) == 1) stale_books[f_mark] = 1'b1;
+          end
           if ((f_type == int'(EvClear)) && (f_drop == 0)) begin
             clear_pending = 1'b1;
             clear_book    = book_t'(f_book);
             clear_epoch   = epoch_t'(f_epoch);
+            stale_next[f_book] = 1'b0;
           end
         end else if (action == ActReset) begin
           // Reset lands with up to two events in flight
