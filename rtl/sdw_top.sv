@@ -196,6 +196,7 @@ module sdw_top
     .ingress_ordtab_valid_s0   (ingress_ordtab_valid_s0),
     .ingress_ordtab_event_s0   (ingress_ordtab_event_s0),
     .ingress_ordtab_epochs     (ingress_epochs),
+    .ingress_ordtab_stale_books(ingress_regs_stale),
     .ordtab_ingress_init_done  (ordtab_ingress_init_done),
     .ordtab_ingress_stale      (ordtab_ingress_stale),
     .ordtab_sched_sel_valid_s2 (ordtab_sched_sel_valid_s2),
