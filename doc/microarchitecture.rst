@@ -39,9 +39,11 @@ Both halves are single-port RAMs. Events read in odd cycles and write in even
 cycles through a one-entry write buffer, so a read and a write never meet on
 one half. An event that reads a set before the previous event's write lands
 takes the pending write from the buffer. The stash is a flop array compared in
-*S* + 1. Each half has a scrubber that reads and rewrites sets in the slots
-events leave. A scrub write is cancelled when an event writes the same set
-between the scrub read and the scrub write.
+*S* + 1. The stale flags of ingress, joined with the table's own error flags,
+are sampled in *S* + 1 of every event, and the ways and stash entries of a book
+stale in that view count as free. Each half has a scrubber that reads and
+rewrites sets in the slots events leave. A scrub write is cancelled when an
+event writes the same set between the scrub read and the scrub write.
 
 Ladder
 ======
