@@ -628,7 +628,14 @@ SNAP_END is queued. A start written while the bit is high sets ERR_SNAP_BUSY
 and increments CNT_ERR[11] at the end of the access phase, and the running
 walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every anchor move
 as section 5.8 defines it. OVF_LEVEL gives the levels held in the overflow
-store and their highest count since reset.
+store. Its high water follows the event records rather than the store. Each
+book has a count that changes only at its own records. At an event's record
+the count becomes the number of the book's overflow levels after the event's
+changes and after the slides of the book's earlier events, but before the
+event's own slide, and a clear's record sets it to 0. After each event record
+is queued the high water takes the larger of itself and the sum of the 16
+counts. The sum can exceed 511, because the counts are taken at different
+records, and the field then holds 511.
 
 Reset and Initialization
 ========================
