@@ -84,9 +84,9 @@ module sdw_sched_wait
     for (int b = 0; b < NumBooks; b++) begin
       book_push[b] = sched_wait_push_valid && (push_book == book_t'(b));
       book_pop[b] = sched_wait_pop && (head_book_q == book_t'(b));
+      book_first[b] = book_pop[b] ? head_link : book_first_q[b];
       book_left[b]  = (book_count_q[b] > fill_t'(1)) ||
                       ((book_count_q[b] == fill_t'(1)) && !book_pop[b]);
-      book_first[b] = book_pop[b] ? head_link : book_first_q[b];
     end
   end
 
