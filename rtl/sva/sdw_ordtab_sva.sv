@@ -41,6 +41,9 @@ module sdw_ordtab_sva
     input ord_set_data_t                                write_data_s2,
     input epoch_t        [NumBooks-1:0]                 ingress_ordtab_epochs,
     input logic                                         lookup_s2,
+    input book_t                                        event_book_s2,
+    input logic          [NumBooks-1:0]                 book_stale_s2,
+    input logic                                         stash_update_s2,
     input logic          [ OrdWays*2:0]                 cand_match
 );
 
@@ -62,7 +65,8 @@ module sdw_ordtab_sva
     write_dead_way = 1'b0;
     for (int i = 0; i < OrdWays; i++) begin
       if (write_data_s2[i].valid
-          && (write_data_s2[i].epoch != ingress_ordtab_epochs[write_data_s2[i].book])) begin
+          && ((write_data_s2[i].epoch != ingress_ordtab_epochs[write_data_s2[i].book])
+          || book_stale_s2[write_data_s2[i].book])) begin
         write_dead_way = 1'b1;
       end
     end
@@ -309,6 +313,11 @@ module sdw_ordtab_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     stale_valid |-> sched_valid_s3 && (sched_error_s3 != ErrNone));
 
+  // An event of a stale book never writes the table
+  a_stale_book_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (write_load_s2 || stash_update_s2) |-> !book_stale_s2[event_book_s2]);
+
   a_dropped_no_change :
   assert property (@(posedge clk) disable iff (!rst_n)
     sched_valid_s3 && sched_drop_s3 |-> !sched_change0_valid_s3 && !sched_change1_valid_s3);
@@ -350,5 +359,8 @@ bind sdw_ordtab sdw_ordtab_sva u_sdw_ordtab_sva (
     .write_data_s2           (write_data_s2),
     .ingress_ordtab_epochs   (ingress_ordtab_epochs),
     .lookup_s2               (lookup_s2),
+    .event_book_s2           (event_s2.book),
+    .book_stale_s2           (book_stale_s2),
+    .stash_update_s2         (stash_update_s2),
     .cand_match              (cand_match)
 );
