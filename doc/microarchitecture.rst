@@ -498,10 +498,12 @@ trigger, from the decision registered at the end of S+4, together with the
 old anchor *A*, the target *A'* and, for a better slide, the trigger's own
 level when it lies better than the old window. It goes to the lowest idle
 context, and the side's refill contexts are killed in the same cycle. The
-trigger's own store writes update the level store and the summary bitmap in
-S+5 (slot A) and S+6 (slot B), so the first leaf read and the summary clear
-of a context are placed in S+7, and nothing else of the book can write the
-side meanwhile because its later events are stopped.
+trigger's own store writes reach the level store by S+7 at the latest, and
+nothing else of the book can write the side meanwhile because its later
+events are stopped. The first leaf read of a context is therefore placed in
+S+7, where the store forwards every write up to the read cycle, and its
+summary clear in S+8, because a clear in the cycle of a write to the same
+word would leave the summary bit set.
 
 A better slide spills the leaving words, which hold the keys
 [*A'* + 4,096, *A* + 4,096). In S+5 the context takes the side's summary
@@ -515,7 +517,7 @@ store, taking the highest bit of its oldest word, so levels leave deepest
 first. The level read returns in the next cycle into the context's level
 buffer of four entries, and an overflow op register in front of the store
 inserts one level per cycle while later reads go on. The summary bits of
-every leaving word are cleared in S+7. The trigger's own level is written
+every leaving word are cleared in S+8. The trigger's own level is written
 through slot B once the last level read of the spill has been issued,
 because its slot is one that the spill reads.
 
@@ -526,7 +528,7 @@ slide keep going, so the deepest levels are the ones kept while the store
 has room.
 
 A worse slide clears the summary bits of the reused words, which will hold
-the keys [*A* + 4,096, *A'* + 4,096), in S+7. It then takes the side's
+the keys [*A* + 4,096, *A'* + 4,096), in S+8. It then takes the side's
 overflow levels above *A* + 4,095 and below *A'* + 4,096 in key order, one
 take per granted cycle with up to four takes and buffered levels per
 context, and writes each level through slot B in an even cycle. Takes stop
@@ -570,10 +572,9 @@ S+4     Decision registered              Decision registered              Decisi
 S+5     Start, summary bits taken        Start, summary bits taken        Start, take bounds formed
 S+6     Leaf read chosen, find-next      Leaf read chosen, find-next      Take 1 chosen
         held off                         held off
-S+7     Leaf read of word 1, summary     Leaf read of words 1 and 2,      Take 1 issued, summary clear
-        clear                            summary clear
-S+8     Word 1 queued                    Words 1 and 2 queued, next leaf  Take 2 issued
-                                         read chosen
+S+7     Leaf read of word 1              Leaf read of words 1 and 2       Take 1 issued
+S+8     Word 1 queued, summary clear     Words 1 and 2 queued, next leaf  Take 2 issued, summary clear
+                                         read chosen, summary clear
 S+9     Level read 1                     Level read 1, leaf read of       Take 3 issued, level 1 buffered
                                          words 3 and 4
 S+10    Level read 2, level 1 buffered   Level read 2, level 1 buffered   Take 4 issued, level 2
@@ -592,10 +593,12 @@ S+18    Done                             Done                             Write 
 Both plans end at *S* + 18, which is 20 cycles after *a* when the trigger
 waited one cycle to start and 4 cycles inside the budget. The margin is
 what is left for the bounded waits on the level read and overflow ports. A
-spill of *n* levels ends at *S* + 14 + *n* and a restore at
-*S* + 10 + 2 *n*, because slot B takes a write only in even cycles. A
-trigger level written by a spill goes through slot B in the first even
-cycle after the last level read and lands by the spill's last result.
+spill of *n* levels ends at *S* + 14 + *n*. A restore of *n* levels ends at
+*S* + 10 + 2 *n* from 3 levels on, because slot B takes a write only in even
+cycles, and a restore of 1 or 2 levels ends at *S* + 13 or *S* + 14, when the
+takes issued before the first result have returned. A trigger level written
+by a spill goes through slot B in the first even cycle after the last level
+read and lands by the spill's last result.
 
 Scheduler Hierarchy
 ===================

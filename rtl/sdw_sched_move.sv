@@ -147,6 +147,7 @@ module sdw_sched_move
         .move_ctx_start_write_valid(sched_move_start_write_valid),
         .move_ctx_start_write_level(start_write_level),
         .move_ctx_start_summary    (deep_move_summary[sched_move_start_side]),
+        .move_ctx_summary          (deep_move_summary[ctx_side[c]]),
         .ctx_move_busy             (ctx_busy[c]),
         .ctx_move_side             (ctx_side[c]),
         .ctx_move_target           (ctx_target[c]),

@@ -17,6 +17,7 @@ module sdw_sched_move_ctx
     input  logic       move_ctx_start_write_valid,
     input  level_t     move_ctx_start_write_level,
     input  leaf_bits_t move_ctx_start_summary,
+    input  leaf_bits_t move_ctx_summary,
     output logic       ctx_move_busy,
     output book_side_t ctx_move_side,
     output key_t       ctx_move_target,
@@ -110,9 +111,10 @@ module sdw_sched_move_ctx
   // Slide registers
   // ---------------------------------------------------------------------------
   logic                          busy_q;
-  logic                          fresh_q;
+  logic         [           1:0] fresh_q;
   logic                          better_q;
   logic                          every_q;
+  leaf_word_t                    words_q;
   book_side_t                    side_q;
   key_t                          anchor_q;
   key_t                          target_q;
@@ -166,9 +168,23 @@ module sdw_sched_move_ctx
     end
   end
 
+  // A write of the event before the trigger can still set a summary bit in
+  // S+5, so the summary is taken again in S+6 and its new words join
+  leaf_bits_t late_relative;
+  leaf_bits_t late_leaving;
+
+  always_comb begin
+    for (int p = 0; p < LeafBits; p++) begin
+      late_relative[p] = move_ctx_summary[leaf_word_t'(p)+anchor_q[SlotW-1:LeafBitW]];
+      late_leaving[p]  = every_q || ((LeafWordW + 1)'(p) + (LeafWordW + 1)'(words_q) >=
+                                     (LeafWordW + 1)'(LeafBits));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Leaf words
   // ---------------------------------------------------------------------------
+  leaf_bits_t       word_mask_next;
   leaf_word_t       deep_pos;
   leaf_word_t       next_pos;
   logic             pair_wanted;
@@ -179,6 +195,15 @@ module sdw_sched_move_ctx
   assign next_pos = highest(word_mask_q & ~(leaf_bits_t'(1) << deep_pos));
   assign pair_wanted = (word_mask_q & ~(leaf_bits_t'(1) << deep_pos)) != '0;
   assign anchor_word_key = anchor_q[KeyW-1:LeafBitW];
+
+  always_comb begin
+    word_mask_next = word_mask_q;
+    if (fresh_q[0] && better_q) word_mask_next = word_mask_next | (late_relative & late_leaving);
+    if (move_ctx_leaf_grant) begin
+      word_mask_next = word_mask_next & ~(leaf_bits_t'(1) << deep_pos) &
+                       ~(leaf_bits_t'(pair_wanted) << next_pos);
+    end
+  end
 
   assign ctx_move_leaf_valid = busy_q && (word_mask_q != '0) &&
                                ((queue_count_q + slot_count_t'(leaf_open_q[0]) +
@@ -253,7 +278,9 @@ module sdw_sched_move_ctx
   // ---------------------------------------------------------------------------
   // Summary clear and switch
   // ---------------------------------------------------------------------------
-  assign ctx_move_clear_valid = busy_q && !fresh_q && !cleared_q;
+  // The trigger's last store write can land as late as S+7, and a clear in
+  // the cycle of a write to its word would leave the summary bit set
+  assign ctx_move_clear_valid = busy_q && (fresh_q == '0) && !cleared_q;
   assign ctx_move_clear_mask = better_q ? word_range(
       target_q[SlotW-1:LeafBitW], anchor_q[SlotW-1:LeafBitW], every_q
   ) : word_range(
@@ -280,9 +307,10 @@ module sdw_sched_move_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q          <= 1'b0;
-      fresh_q         <= 1'b0;
+      fresh_q         <= '0;
       better_q        <= 1'b0;
       every_q         <= 1'b0;
+      words_q         <= '0;
       side_q          <= '0;
       cleared_q       <= 1'b0;
       takes_done_q    <= 1'b0;
@@ -299,7 +327,7 @@ module sdw_sched_move_ctx
       slot_count_q    <= '0;
       ops_open_q      <= '0;
     end else begin
-      fresh_q     <= move_ctx_start;
+      fresh_q     <= {fresh_q[0], move_ctx_start};
       settle_q    <= move_ctx_write_grant;
       read_open_q <= move_ctx_read_grant;
 
@@ -308,6 +336,7 @@ module sdw_sched_move_ctx
         busy_q          <= 1'b1;
         better_q        <= start_better;
         every_q         <= start_every;
+        words_q         <= start_words;
         side_q          <= move_ctx_start_side;
         cleared_q       <= 1'b0;
         takes_done_q    <= 1'b0;
@@ -321,9 +350,8 @@ module sdw_sched_move_ctx
       if (move_ctx_write_grant && !restore_write) write_pending_q <= 1'b0;
 
       // Leaf reads
+      if (!move_ctx_start) word_mask_q <= word_mask_next;
       if (move_ctx_leaf_grant) begin
-        word_mask_q <= word_mask_q & ~(leaf_bits_t'(1) << deep_pos) &
-                       ~(leaf_bits_t'(pair_wanted) << next_pos);
         leaf_open_q <= {pair_wanted, 1'b1};
       end else if (move_ctx_leaf_return) begin
         leaf_open_q <= '0;

@@ -51,10 +51,20 @@ module sdw_move_ctx_sva
   // ---------------------------------------------------------------------------
   // Order against the trigger's own writes
   // ---------------------------------------------------------------------------
-  // The trigger's slot B write updates the summary in S+6, so the clear of
-  // the moving words comes in S+7 at the earliest
+  // The trigger's last store write lands by S+7, so the clear of the moving
+  // words comes in S+8 at the earliest
+  logic [1:0] started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_q <= '0;
+    end else begin
+      started_q <= {started_q[0], move_ctx_start};
+    end
+  end
+
   clear_after_trigger :
-  assert property (@(posedge clk) disable iff (!rst_n) move_ctx_start |=> !move_ctx_clear_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) (started_q != '0) |-> !move_ctx_clear_grant);
 
   // Every store write lands in words whose summary bit was cleared first
   write_after_clear :

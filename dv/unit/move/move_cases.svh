@@ -134,6 +134,23 @@
     end_case();
   endtask
 
+  // The event before the trigger creates a level in an empty leaving word,
+  // and its write lands in S+5
+  task automatic case_late_level();
+    longint anchor = 64_000;
+    longint target = anchor - 3 * Word;
+    slide_t slide;
+    begin_case("late_level");
+    surround_spill(10, anchor, target);
+    put_word_levels(10, anchor + Window - Word, 2);
+    slide = new_slide(10, anchor, target);
+    slide.add_valid = 1'b1;
+    slide.add = '{key: key_t'(anchor + Window - 2 * Word + 5), qty: 4321, count: 3};
+    slides.push_back(slide);
+    run_slides(1'b1, "");
+    end_case();
+  endtask
+
   // A spill of one side and a restore of the other side of one book
   task automatic case_both_sides();
     longint bid_anchor = -64 * 900;
@@ -274,6 +291,7 @@
     case_restore(4, 4);
     case_spill_write();
     case_trigger_removal();
+    case_late_level();
     case_both_sides();
     case_four_sides();
     case_full_store(2, 6);

@@ -474,6 +474,8 @@ module tb_move;
     level_t write;
     longint remove_a;
     longint remove_b;
+    bit     add_valid;
+    level_t add;
     longint start;
     int     moved;
     int     words;
@@ -516,6 +518,15 @@ module tb_move;
     int moved;
     slide = slides[index];
     to_even();
+    // A new level of the event before the trigger, landing in S+5
+    if (slide.add_valid) begin
+      tb_a_valid  = 1'b1;
+      tb_a_side   = book_side_t'(slide.side);
+      tb_a_change = '{valid: 1'b1, key: slide.add.key, dqty: '0, dcount: 2'b00};
+      tb_a_store  = 1'b0;
+      tb_a_level  = slide.add;
+      window_model[slide.side][longint'($signed(slide.add.key))] = slide.add;
+    end
     if (slide.remove_a != 0) begin
       tb_a_valid  = 1'b1;
       tb_a_side   = book_side_t'(slide.side);
@@ -578,15 +589,16 @@ module tb_move;
   task automatic report_times(bit timed, string label);
     foreach (slides[i]) begin
       longint total;
+      string  kind;
       if (done_cycle[slides[i].side] < 0) begin
         $display("ERROR %s: side %0d never signalled done", case_name, slides[i].side);
         errors++;
         continue;
       end
       total = done_cycle[slides[i].side] - slides[i].start + StartAfterAccept;
+      kind  = (slides[i].target < slides[i].anchor) ? "spill" : "restore";
       $display("move: time %s side %0d %s of %0d levels in %0d words, %0d cycles%s", case_name,
-               slides[i].side, (slides[i].target < slides[i].anchor) ? "spill" : "restore",
-               slides[i].moved, slides[i].words, total, label);
+               slides[i].side, kind, slides[i].moved, slides[i].words, total, label);
       if (timed && (slides[i].moved <= BudgetLevels) && (total > BudgetCycles)) begin
         $display("ERROR %s: %0d cycles for %0d levels, budget %0d", case_name, total,
                  slides[i].moved, BudgetCycles);
@@ -758,6 +770,8 @@ module tb_move;
     slide.write = '0;
     slide.remove_a = 0;
     slide.remove_b = 0;
+    slide.add_valid = 1'b0;
+    slide.add = '0;
     return slide;
   endfunction
 
