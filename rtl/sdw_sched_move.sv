@@ -74,6 +74,11 @@ module sdw_sched_move
     output leaf_bits_t move_deep_clear_mask
 );
 
+  // The round robin wraps by overflow of the context index
+  if (NumMovers != (1 << MoverW)) begin : g_movers_check
+    $error("NumMovers must be 2 to the power MoverW");
+  end
+
   typedef logic [NumMovers-1:0] mover_mask_t;
   typedef logic [MoverW-1:0] mover_t;
 

@@ -281,11 +281,14 @@ module sdw_sched_move_ctx
   // The trigger's last store write can land as late as S+7, and a clear in
   // the cycle of a write to its word would leave the summary bit set
   assign ctx_move_clear_valid = busy_q && (fresh_q == '0) && !cleared_q;
-  assign ctx_move_clear_mask = better_q ? word_range(
-      target_q[SlotW-1:LeafBitW], anchor_q[SlotW-1:LeafBitW], every_q
-  ) : word_range(
-      anchor_q[SlotW-1:LeafBitW], target_q[SlotW-1:LeafBitW], every_q
-  );
+  // Leaving words run from the target to the anchor, reused words the other
+  // way
+  leaf_word_t clear_low;
+  leaf_word_t clear_high;
+
+  assign clear_low = better_q ? target_q[SlotW-1:LeafBitW] : anchor_q[SlotW-1:LeafBitW];
+  assign clear_high = better_q ? anchor_q[SlotW-1:LeafBitW] : target_q[SlotW-1:LeafBitW];
+  assign ctx_move_clear_mask = word_range(clear_low, clear_high, every_q);
 
   assign ctx_move_done_valid = busy_q && cleared_q && !spill_read && !read_open_q &&
                                (slot_count_q == '0) && (ops_open_q == '0) &&

@@ -166,7 +166,7 @@
     end_case();
   endtask
 
-  // Four sides at once share the ports, so their times are printed apart
+  // Four sides at once share the ports
   task automatic case_four_sides();
     begin_case("four_sides");
     for (int s = 0; s < 4; s++) begin
@@ -179,7 +179,7 @@
         slides.push_back(new_slide(16 + s, anchor, anchor + 2 * Word));
       end
     end
-    run_slides(1'b0, " shared");
+    run_slides(1'b1, " shared");
     end_case();
   endtask
 
