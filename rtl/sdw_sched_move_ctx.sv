@@ -91,20 +91,21 @@ module sdw_sched_move_ctx
 
   localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
 
-  // Index of the highest set bit, the deepest key or word. The bit order is
-  // reversed so that a two's complement isolates it in log depth.
+  // Index of the highest set bit, the deepest key or word. The bit is
+  // isolated by an OR from the top down, in log depth.
   function automatic leaf_word_t highest(input leaf_bits_t bits);
-    leaf_bits_t reversed;
-    leaf_bits_t lowest;
+    leaf_bits_t above;
+    leaf_bits_t top;
     leaf_word_t index;
-    for (int i = 0; i < LeafBits; i++) begin
-      reversed[i] = bits[LeafBits-1-i];
+    above = bits;
+    for (int span = 1; span < LeafBits; span = span * 2) begin
+      above = above | (above >> span);
     end
-    lowest = reversed & (~reversed + leaf_bits_t'(1));
+    top = bits & ~(above >> 1);
     for (int b = 0; b < LeafBitW; b++) begin
-      index[b] = |(lowest & IndexMask[b]);
+      index[b] = |(top & IndexMask[b]);
     end
-    return ~index;
+    return index;
   endfunction
 
   // ---------------------------------------------------------------------------
