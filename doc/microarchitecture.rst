@@ -580,10 +580,10 @@ S+9     Level read 1                     Level read 1, leaf read of       Take 3
 S+10    Level read 2, level 1 buffered   Level read 2, level 1 buffered   Take 4 issued, level 2
                                                                           buffered, write 1
 S+11    Level read 3, insert 1 chosen    Level read 3, insert 1 chosen    Level 3 buffered
-S+12    Level read 4, insert 1 issued    Level read 4, insert 1 issued    Write 2, level 4 buffered,
-                                                                          takes end (exhausted)
+S+12    Level read 4, insert 1 issued    Level read 4, insert 1 issued    Write 2, level 4 buffered
+                                                                          and exhausted, take 5 issued
 S+13    Insert 2 issued                  Insert 2 issued
-S+14    Insert 3 issued, result 1        Insert 3 issued, result 1        Write 3
+S+14    Insert 3 issued, result 1        Insert 3 issued, result 1        Write 3, take 5 returns empty
 S+15    Insert 4 issued, result 2        Insert 4 issued, result 2
 S+16    Result 3                         Result 3                         Write 4
 S+17    Result 4                         Result 4

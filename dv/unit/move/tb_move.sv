@@ -389,6 +389,18 @@ module tb_move;
       done_key_seen[done_side] = longint'($signed(done_key));
     end
     if (rst_n && lost_valid) lost_seen[lost_book]++;
+    if (rst_n && verbose) begin
+      if (find_hold) $display("move: trace %0d find-next held", cycle);
+      if (leaf_valid) $display("move: trace %0d leaf read %0d %0d", cycle, leaf_word[0], leaf_word[1]);
+      if (move_read_valid && move_read_ready) $display("move: trace %0d level read %0d", cycle,
+                                                       $signed(move_read_key));
+      if (move_ovf_valid && move_ovf_ready) $display("move: trace %0d overflow op %0d", cycle,
+                                                     move_ovf_op.kind);
+      if (move_ovf_s2) $display("move: trace %0d overflow result", cycle);
+      if (move_write_ready) $display("move: trace %0d write %0d", cycle, $signed(move_write_key));
+      if (clear_valid) $display("move: trace %0d summary clear", cycle);
+      if (done_valid) $display("move: trace %0d done", cycle);
+    end
     if (rst_n && leaf_valid && !phase_odd) begin
       $display("ERROR %s: leaf read in an even cycle at %0d", case_name, cycle);
       errors++;
