@@ -213,6 +213,25 @@
     end_case();
   endtask
 
+  // Other books change levels below their ladders in every even cycle, so
+  // every slot A read takes a bank from the engine's level reads
+  task automatic case_under_events();
+    begin_case("under_events");
+    for (int s = 0; s < 4; s++) begin
+      anchor_model[24 + s] = 64 * (100 + 50 * s);
+      traffic_sides.push_back(24 + s);
+    end
+    put_word_levels(4, 64_000 + Window - Word, 2);
+    put_word_levels(4, 64_000 + Window - 2 * Word, 2);
+    put_overflow_levels(7, 64 * 900 + Window, 2 * Word, 4);
+    slides.push_back(new_slide(4, 64_000, 64_000 - 2 * Word));
+    slides.push_back(new_slide(7, 64 * 900, 64 * 900 + 2 * Word));
+    traffic_percent = 100;
+    run_slides(1'b1, " under events");
+    traffic_percent = 0;
+    end_case();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random cases
   // ---------------------------------------------------------------------------
@@ -266,7 +285,17 @@
       end
       slides.push_back(slide);
     end
+    for (int s = 0; s < NumBookSides; s++) begin
+      bit sliding = 1'b0;
+      foreach (sides[i]) if (sides[i] == s) sliding = 1'b1;
+      if (!sliding && ($urandom_range(0, 7) == 0)) begin
+        anchor_model[s] = Word * longint'($signed($urandom_range(0, 4000)) - 2000);
+        traffic_sides.push_back(s);
+      end
+    end
+    traffic_percent = int'($urandom_range(0, 100));
     run_slides(1'b0, (stall_percent != 0) ? $sformatf(" stalls %0d%%", stall_percent) : "");
+    traffic_percent = 0;
     stall_percent = 0;
     end_case();
   endtask
@@ -298,6 +327,7 @@
     case_full_store(0, 3);
     case_far(1'b1);
     case_far(1'b0);
+    case_under_events();
     for (int i = 0; i < randoms; i++) case_random(i);
 
     $display("move: seed %0d done", seed);

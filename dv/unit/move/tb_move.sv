@@ -61,6 +61,15 @@ module tb_move;
   logic          start_write_valid = 1'b0;
   level_t        start_write = '0;
 
+  // Event traffic of other sides through slot A, one change in every even
+  // cycle that the testbench leaves, at the given rate
+  int            traffic_percent = 0;
+  int            traffic_sides[$];
+  logic          bg_a_valid = 1'b0;
+  book_side_t    bg_a_side = '0;
+  level_change_t bg_a_change = '0;
+  int            traffic_changes = 0;
+
   // Port stalls, drawn every cycle
   int            stall_percent = 0;
   logic          stall_read = 1'b0;
@@ -69,6 +78,17 @@ module tb_move;
   logic          stall_write = 1'b0;
 
   always @(negedge clk) begin
+    bg_a_valid = 1'b0;
+    if (rst_n && !phase_odd && (traffic_sides.size() != 0) &&
+        ($urandom_range(99) < traffic_percent)) begin
+      int side;
+      side = traffic_sides[$urandom_range(0, traffic_sides.size() - 1)];
+      bg_a_valid  = 1'b1;
+      bg_a_side   = book_side_t'(side);
+      bg_a_change = '{valid: 1'b1,
+                      key: key_t'(anchor_model[side] + longint'($urandom_range(0, WindowKeys - 1))),
+                      dqty: delta_qty_t'($urandom_range(1, 100)), dcount: 2'b01};
+    end
     stall_read  = ($urandom_range(99) < stall_percent);
     stall_yield = ($urandom_range(99) < stall_percent / 2);
     stall_ovf   = ($urandom_range(99) < stall_percent);
@@ -188,6 +208,20 @@ module tb_move;
   logic          ovf_valid;
   ovf_op_t       ovf_op;
 
+  logic          deep_a_valid;
+  book_side_t    deep_a_side;
+  level_change_t deep_a_change;
+  logic          deep_a_store;
+  logic          traffic_taken;
+
+  always_comb begin
+    traffic_taken = bg_a_valid && !tb_a_valid;
+    deep_a_valid  = tb_a_valid || traffic_taken;
+    deep_a_side   = tb_a_valid ? tb_a_side : bg_a_side;
+    deep_a_change = tb_a_valid ? tb_a_change : bg_a_change;
+    deep_a_store  = tb_a_valid ? tb_a_store : 1'b1;
+  end
+
   always_comb begin
     move_write_ready = move_write_valid && !phase_odd && !tb_b_valid && !stall_write;
     deep_b_valid = tb_b_valid || move_write_ready;
@@ -251,11 +285,11 @@ module tb_move;
   ) u_deep (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .sched_deep_a_valid_s4       (tb_a_valid),
+      .sched_deep_a_valid_s4       (deep_a_valid),
       .sched_deep_a_clear_s4       (1'b0),
-      .sched_deep_a_side_s4        (tb_a_side),
-      .sched_deep_a_change_s4      (tb_a_change),
-      .sched_deep_a_store_s4       (tb_a_store),
+      .sched_deep_a_side_s4        (deep_a_side),
+      .sched_deep_a_change_s4      (deep_a_change),
+      .sched_deep_a_store_s4       (deep_a_store),
       .sched_deep_a_qty_s4         (tb_a_level.qty),
       .sched_deep_a_count_s4       (tb_a_level.count),
       .deep_sched_a_qty_s5         (a_qty),
@@ -389,6 +423,18 @@ module tb_move;
       done_key_seen[done_side] = longint'($signed(done_key));
     end
     if (rst_n && lost_valid) lost_seen[lost_book]++;
+    if (rst_n && traffic_taken) begin
+      longint key;
+      level_t level;
+      key = longint'($signed(bg_a_change.key));
+      level = '{key: bg_a_change.key, qty: bg_a_change.dqty[QtyW-1:0], count: 1};
+      if (window_model[bg_a_side].exists(key)) begin
+        level.qty   = window_model[bg_a_side][key].qty + bg_a_change.dqty[QtyW-1:0];
+        level.count = window_model[bg_a_side][key].count + 1;
+      end
+      window_model[bg_a_side][key] = level;
+      traffic_changes++;
+    end
     if (rst_n && verbose) begin
       if (find_hold) $display("move: trace %0d find-next held", cycle);
       if (leaf_valid) $display("move: trace %0d leaf read %0d %0d", cycle, leaf_word[0], leaf_word[1]);
@@ -757,6 +803,8 @@ module tb_move;
   endtask
 
   task automatic begin_case(string name);
+    traffic_percent = 0;
+    traffic_sides.delete();
     case_name = name;
     errors = 0;
     slides.delete();
@@ -765,6 +813,10 @@ module tb_move;
 
   task automatic end_case();
     check_all();
+    if (verbose && (traffic_changes != 0)) begin
+      $display("move: %s applied %0d event changes of other sides", case_name, traffic_changes);
+    end
+    traffic_changes = 0;
     if (errors == 0) begin
       passed++;
     end else begin
