@@ -508,7 +508,10 @@ word would leave the summary bit set.
 A better slide spills the leaving words, which hold the keys
 [*A'* + 4,096, *A* + 4,096). In S+5 the context takes the side's summary
 bits of those words, rotated so that bit *p* is the word *p* words past the
-old anchor's word. In every odd cycle the context with the next turn reads
+old anchor's word. It takes them again in S+6 and adds any word that a write
+of the event before the trigger, landing in S+5, has just made occupied. The
+trigger's own writes in leaving words can only remove levels, because its
+new level is the touch. In every odd cycle the context with the next turn reads
 the two deepest of its remaining words, one from each leaf replica, and
 find-next is held off in the even cycle before (``move_sched_find_hold``) so
 that the engine never waits for a leaf read. The words enter a four-word
