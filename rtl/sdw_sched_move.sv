@@ -74,6 +74,11 @@ module sdw_sched_move
     output leaf_bits_t move_deep_clear_mask
 );
 
+  // The round robin wraps by overflow of the context index
+  if (NumMovers != (1 << MoverW)) begin : g_movers_check
+    $error("NumMovers must be 2 to the power MoverW");
+  end
+
   typedef logic [NumMovers-1:0] mover_mask_t;
   typedef logic [MoverW-1:0] mover_t;
 
@@ -147,6 +152,7 @@ module sdw_sched_move
         .move_ctx_start_write_valid(sched_move_start_write_valid),
         .move_ctx_start_write_level(start_write_level),
         .move_ctx_start_summary    (deep_move_summary[sched_move_start_side]),
+        .move_ctx_summary          (deep_move_summary[ctx_side[c]]),
         .ctx_move_busy             (ctx_busy[c]),
         .ctx_move_side             (ctx_side[c]),
         .ctx_move_target           (ctx_target[c]),

@@ -17,6 +17,7 @@ module sdw_sched_move_ctx
     input  logic       move_ctx_start_write_valid,
     input  level_t     move_ctx_start_write_level,
     input  leaf_bits_t move_ctx_start_summary,
+    input  leaf_bits_t move_ctx_summary,
     output logic       ctx_move_busy,
     output book_side_t ctx_move_side,
     output key_t       ctx_move_target,
@@ -90,29 +91,31 @@ module sdw_sched_move_ctx
 
   localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
 
-  // Index of the highest set bit, the deepest key or word. The bit order is
-  // reversed so that a two's complement isolates it in log depth.
+  // Index of the highest set bit, the deepest key or word. The bit is
+  // isolated by an OR from the top down, in log depth.
   function automatic leaf_word_t highest(input leaf_bits_t bits);
-    leaf_bits_t reversed;
-    leaf_bits_t lowest;
+    leaf_bits_t above;
+    leaf_bits_t top;
     leaf_word_t index;
-    for (int i = 0; i < LeafBits; i++) begin
-      reversed[i] = bits[LeafBits-1-i];
+    above = bits;
+    for (int span = 1; span < LeafBits; span = span * 2) begin
+      above = above | (above >> span);
     end
-    lowest = reversed & (~reversed + leaf_bits_t'(1));
+    top = bits & ~(above >> 1);
     for (int b = 0; b < LeafBitW; b++) begin
-      index[b] = |(lowest & IndexMask[b]);
+      index[b] = |(top & IndexMask[b]);
     end
-    return ~index;
+    return index;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Slide registers
   // ---------------------------------------------------------------------------
   logic                          busy_q;
-  logic                          fresh_q;
+  logic         [           1:0] fresh_q;
   logic                          better_q;
   logic                          every_q;
+  leaf_word_t                    words_q;
   book_side_t                    side_q;
   key_t                          anchor_q;
   key_t                          target_q;
@@ -166,9 +169,23 @@ module sdw_sched_move_ctx
     end
   end
 
+  // A write of the event before the trigger can still set a summary bit in
+  // S+5, so the summary is taken again in S+6 and its new words join
+  leaf_bits_t late_relative;
+  leaf_bits_t late_leaving;
+
+  always_comb begin
+    for (int p = 0; p < LeafBits; p++) begin
+      late_relative[p] = move_ctx_summary[leaf_word_t'(p)+anchor_q[SlotW-1:LeafBitW]];
+      late_leaving[p]  = every_q || ((LeafWordW + 1)'(p) + (LeafWordW + 1)'(words_q) >=
+                                     (LeafWordW + 1)'(LeafBits));
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Leaf words
   // ---------------------------------------------------------------------------
+  leaf_bits_t       word_mask_next;
   leaf_word_t       deep_pos;
   leaf_word_t       next_pos;
   logic             pair_wanted;
@@ -179,6 +196,15 @@ module sdw_sched_move_ctx
   assign next_pos = highest(word_mask_q & ~(leaf_bits_t'(1) << deep_pos));
   assign pair_wanted = (word_mask_q & ~(leaf_bits_t'(1) << deep_pos)) != '0;
   assign anchor_word_key = anchor_q[KeyW-1:LeafBitW];
+
+  always_comb begin
+    word_mask_next = word_mask_q;
+    if (fresh_q[0] && better_q) word_mask_next = word_mask_next | (late_relative & late_leaving);
+    if (move_ctx_leaf_grant) begin
+      word_mask_next = word_mask_next & ~(leaf_bits_t'(1) << deep_pos) &
+                       ~(leaf_bits_t'(pair_wanted) << next_pos);
+    end
+  end
 
   assign ctx_move_leaf_valid = busy_q && (word_mask_q != '0) &&
                                ((queue_count_q + slot_count_t'(leaf_open_q[0]) +
@@ -253,12 +279,17 @@ module sdw_sched_move_ctx
   // ---------------------------------------------------------------------------
   // Summary clear and switch
   // ---------------------------------------------------------------------------
-  assign ctx_move_clear_valid = busy_q && !fresh_q && !cleared_q;
-  assign ctx_move_clear_mask = better_q ? word_range(
-      target_q[SlotW-1:LeafBitW], anchor_q[SlotW-1:LeafBitW], every_q
-  ) : word_range(
-      anchor_q[SlotW-1:LeafBitW], target_q[SlotW-1:LeafBitW], every_q
-  );
+  // The trigger's last store write can land as late as S+7, and a clear in
+  // the cycle of a write to its word would leave the summary bit set
+  assign ctx_move_clear_valid = busy_q && (fresh_q == '0) && !cleared_q;
+  // Leaving words run from the target to the anchor, reused words the other
+  // way
+  leaf_word_t clear_low;
+  leaf_word_t clear_high;
+
+  assign clear_low = better_q ? target_q[SlotW-1:LeafBitW] : anchor_q[SlotW-1:LeafBitW];
+  assign clear_high = better_q ? anchor_q[SlotW-1:LeafBitW] : target_q[SlotW-1:LeafBitW];
+  assign ctx_move_clear_mask = word_range(clear_low, clear_high, every_q);
 
   assign ctx_move_done_valid = busy_q && cleared_q && !spill_read && !read_open_q &&
                                (slot_count_q == '0) && (ops_open_q == '0) &&
@@ -280,9 +311,10 @@ module sdw_sched_move_ctx
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q          <= 1'b0;
-      fresh_q         <= 1'b0;
+      fresh_q         <= '0;
       better_q        <= 1'b0;
       every_q         <= 1'b0;
+      words_q         <= '0;
       side_q          <= '0;
       cleared_q       <= 1'b0;
       takes_done_q    <= 1'b0;
@@ -299,7 +331,7 @@ module sdw_sched_move_ctx
       slot_count_q    <= '0;
       ops_open_q      <= '0;
     end else begin
-      fresh_q     <= move_ctx_start;
+      fresh_q     <= {fresh_q[0], move_ctx_start};
       settle_q    <= move_ctx_write_grant;
       read_open_q <= move_ctx_read_grant;
 
@@ -308,6 +340,7 @@ module sdw_sched_move_ctx
         busy_q          <= 1'b1;
         better_q        <= start_better;
         every_q         <= start_every;
+        words_q         <= start_words;
         side_q          <= move_ctx_start_side;
         cleared_q       <= 1'b0;
         takes_done_q    <= 1'b0;
@@ -321,9 +354,8 @@ module sdw_sched_move_ctx
       if (move_ctx_write_grant && !restore_write) write_pending_q <= 1'b0;
 
       // Leaf reads
+      if (!move_ctx_start) word_mask_q <= word_mask_next;
       if (move_ctx_leaf_grant) begin
-        word_mask_q <= word_mask_q & ~(leaf_bits_t'(1) << deep_pos) &
-                       ~(leaf_bits_t'(pair_wanted) << next_pos);
         leaf_open_q <= {pair_wanted, 1'b1};
       end else if (move_ctx_leaf_return) begin
         leaf_open_q <= '0;

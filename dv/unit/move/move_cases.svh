@@ -134,6 +134,23 @@
     end_case();
   endtask
 
+  // The event before the trigger creates a level in an empty leaving word,
+  // and its write lands in S+5
+  task automatic case_late_level();
+    longint anchor = 64_000;
+    longint target = anchor - 3 * Word;
+    slide_t slide;
+    begin_case("late_level");
+    surround_spill(10, anchor, target);
+    put_word_levels(10, anchor + Window - Word, 2);
+    slide = new_slide(10, anchor, target);
+    slide.add_valid = 1'b1;
+    slide.add = '{key: key_t'(anchor + Window - 2 * Word + 5), qty: 4321, count: 3};
+    slides.push_back(slide);
+    run_slides(1'b1, "");
+    end_case();
+  endtask
+
   // A spill of one side and a restore of the other side of one book
   task automatic case_both_sides();
     longint bid_anchor = -64 * 900;
@@ -149,7 +166,7 @@
     end_case();
   endtask
 
-  // Four sides at once share the ports, so their times are printed apart
+  // Four sides at once share the ports
   task automatic case_four_sides();
     begin_case("four_sides");
     for (int s = 0; s < 4; s++) begin
@@ -162,7 +179,7 @@
         slides.push_back(new_slide(16 + s, anchor, anchor + 2 * Word));
       end
     end
-    run_slides(1'b0, " shared");
+    run_slides(1'b1, " shared");
     end_case();
   endtask
 
@@ -193,6 +210,25 @@
     end
     slides.push_back(new_slide(20, anchor, target));
     run_slides(1'b0, "");
+    end_case();
+  endtask
+
+  // Other books change levels below their ladders in every even cycle, so
+  // every slot A read takes a bank from the engine's level reads
+  task automatic case_under_events();
+    begin_case("under_events");
+    for (int s = 0; s < 4; s++) begin
+      anchor_model[24 + s] = 64 * (100 + 50 * s);
+      traffic_sides.push_back(24 + s);
+    end
+    put_word_levels(4, 64_000 + Window - Word, 2);
+    put_word_levels(4, 64_000 + Window - 2 * Word, 2);
+    put_overflow_levels(7, 64 * 900 + Window, 2 * Word, 4);
+    slides.push_back(new_slide(4, 64_000, 64_000 - 2 * Word));
+    slides.push_back(new_slide(7, 64 * 900, 64 * 900 + 2 * Word));
+    traffic_percent = 100;
+    run_slides(1'b1, " under events");
+    traffic_percent = 0;
     end_case();
   endtask
 
@@ -249,7 +285,17 @@
       end
       slides.push_back(slide);
     end
+    for (int s = 0; s < NumBookSides; s++) begin
+      bit sliding = 1'b0;
+      foreach (sides[i]) if (sides[i] == s) sliding = 1'b1;
+      if (!sliding && ($urandom_range(0, 7) == 0)) begin
+        anchor_model[s] = Word * longint'($signed($urandom_range(0, 4000)) - 2000);
+        traffic_sides.push_back(s);
+      end
+    end
+    traffic_percent = int'($urandom_range(0, 100));
     run_slides(1'b0, (stall_percent != 0) ? $sformatf(" stalls %0d%%", stall_percent) : "");
+    traffic_percent = 0;
     stall_percent = 0;
     end_case();
   endtask
@@ -274,12 +320,14 @@
     case_restore(4, 4);
     case_spill_write();
     case_trigger_removal();
+    case_late_level();
     case_both_sides();
     case_four_sides();
     case_full_store(2, 6);
     case_full_store(0, 3);
     case_far(1'b1);
     case_far(1'b0);
+    case_under_events();
     for (int i = 0; i < randoms; i++) case_random(i);
 
     $display("move: seed %0d done", seed);
