@@ -5,11 +5,11 @@
 module sdw_sched_refill
   import sdw_pkg::*;
 #(
-    parameter int unsigned NumContexts = 8,
-    parameter int unsigned CtxW        = $clog2(NumContexts),
-    parameter int unsigned Entries     = 4,
-    parameter int unsigned MaxPerSide  = 4,
-    parameter int unsigned OvfPatience = 4,
+    parameter int unsigned NumContexts  = 8,
+    parameter int unsigned CtxW         = $clog2(NumContexts),
+    parameter int unsigned Entries      = 4,
+    parameter int unsigned MaxPerSide   = 4,
+    parameter int unsigned OvfPatience  = 4,
     parameter int unsigned ReadPatience = 4
 ) (
     input logic clk,
@@ -461,8 +461,8 @@ module sdw_sched_refill
                      (live_pass.valid && (live_pass.side == book_side_t'(s)) &&
                       ((live_pass.change0.valid && (live_pass.change0.dcount == 2'b01) &&
                         key_gt(live_pass.change0.key, dry_from_q[s])) ||
-                       (live_pass.change1.valid && (live_pass.change1.dcount == 2'b01) &&
-                        key_gt(live_pass.change1.key, dry_from_q[s]))));
+          (live_pass.change1.valid && (live_pass.change1.dcount == 2'b01) &&
+           key_gt(live_pass.change1.key, dry_from_q[s]))));
     end
   end
 
@@ -496,10 +496,10 @@ module sdw_sched_refill
   logic       [NumBookSides-1:0] chain_early;
   logic       [NumBookSides-1:0] chain_capped;
   logic       [NumBookSides-1:0] chain_ovf_early;
-  logic       [        CtxW-1:0] tail_ctx     [NumBookSides];
-  logic       [          CtxW:0] side_active  [NumBookSides];
-  key_t                          chain_key    [NumBookSides];
-  key_t                          side_key     [NumBookSides];
+  logic       [        CtxW-1:0] tail_ctx         [NumBookSides];
+  logic       [          CtxW:0] side_active      [NumBookSides];
+  key_t                          chain_key        [NumBookSides];
+  key_t                          side_key         [NumBookSides];
   logic       [NumBookSides-1:0] side_killed;
   logic       [          CtxW:0] free_count;
   logic                          free_found;
@@ -550,8 +550,8 @@ module sdw_sched_refill
 
     // A search may follow the tail as soon as the tail's bitmap result is in,
     // one cycle before the tail is formed, to keep one search every 4 cycles.
-    found_pair = ctx_partner_valid[found_tag_q] && (found_num_q > 3'd2);
-    found_last = found_pair ? ctx_partner[found_tag_q] : found_tag_q;
+    found_pair  = ctx_partner_valid[found_tag_q] && (found_num_q > 3'd2);
+    found_last  = found_pair ? ctx_partner[found_tag_q] : found_tag_q;
     found_chain = found_keys_q[found_num_q-3'd1];
     for (int s = 0; s < NumBookSides; s++) begin
       side_short[s] = ladder_refill_status[s].count < ladder_count_t'(LadderDepth);
@@ -594,11 +594,9 @@ module sdw_sched_refill
     for (int s = 0; s < NumBookSides; s++) begin
       side_killed[s] = sched_refill_kill_valid && (sched_refill_kill_side == book_side_t'(s));
       side_bounded[s] = bound_valid_q[s] && !side_killed[s] &&
-                        !key_lt(side_key[s], bound_low_q[s]) &&
-                        key_lt(side_key[s], bound_high_q[s]) &&
-                        !(dry_q[s] && !key_lt(side_key[s], dry_from_q[s])) &&
-                        !((side_active[s] != '0) &&
-                          (ctx_ovf_tail[tail_ctx[s]] || chain_ovf_early[s]));
+          !key_lt(side_key[s], bound_low_q[s]) && key_lt(side_key[s], bound_high_q[s]) &&
+          !(dry_q[s] && !key_lt(side_key[s], dry_from_q[s])) &&
+          !((side_active[s] != '0) && (ctx_ovf_tail[tail_ctx[s]] || chain_ovf_early[s]));
       side_need[s]   = !ladder_refill_status[s].horizon_inf && !sched_refill_side_block[s] &&
                        (!sched_refill_side_sliding[s] || side_bounded[s]) &&
                        ((side_active[s] == '0) || side_chain[s]);
@@ -677,12 +675,12 @@ module sdw_sched_refill
   // was killed or reissued in between.
   localparam int unsigned OvfAgeW = $clog2(OvfPatience + 1);
 
-  logic                    ovf_found;
-  logic [        CtxW-1:0] ovf_ctx;
-  logic [             1:0] ovf_flight_valid_q;
-  logic [1:0][   CtxW-1:0] ovf_flight_ctx_q;
-  logic [NumContexts-1:0]  ctx_restart;
-  logic [     OvfAgeW-1:0] ovf_age_q;
+  logic                             ovf_found;
+  logic [       CtxW-1:0]           ovf_ctx;
+  logic [            1:0]           ovf_flight_valid_q;
+  logic [            1:0][CtxW-1:0] ovf_flight_ctx_q;
+  logic [NumContexts-1:0]           ctx_restart;
+  logic [    OvfAgeW-1:0]           ovf_age_q;
 
   always_comb begin
     ovf_found = 1'b0;
@@ -703,23 +701,23 @@ module sdw_sched_refill
   // the result alone, because the issue logic depends on the move engine's
   // kill, which depends on the overflow port. It counts only when the issue
   // really takes that side, and is otherwise dropped.
-  logic            ovf_direct;
-  logic            ovf_direct_taken;
-  book_side_t      ovf_direct_side;
-  logic [CtxW-1:0] ovf_pick;
+  logic                  ovf_direct;
+  logic                  ovf_direct_taken;
+  book_side_t            ovf_direct_side;
+  logic       [CtxW-1:0] ovf_pick;
 
-  assign ovf_direct       = (chain_ovf_early != '0) && !ovf_found && free_found;
-  assign ovf_direct_side  = ctx_side[ovf_return_ctx];
+  assign ovf_direct = (chain_ovf_early != '0) && !ovf_found && free_found;
+  assign ovf_direct_side = ctx_side[ovf_return_ctx];
   assign ovf_direct_taken = ovf_direct && issue && issue_ovf && (issue_side == ovf_direct_side);
-  assign ovf_pick         = ovf_found ? ovf_ctx : free_ctx;
+  assign ovf_pick = ovf_found ? ovf_ctx : free_ctx;
 
-  assign refill_ovf_find_valid  = (ovf_found && !sched_refill_phase_odd) || ovf_direct;
-  assign refill_ovf_find_side   = ovf_found ? ctx_side[ovf_ctx] : ovf_direct_side;
-  assign refill_ovf_find_key    = ovf_found ? ctx_search[ovf_ctx] : sched_refill_ovf_level1.key;
+  assign refill_ovf_find_valid = (ovf_found && !sched_refill_phase_odd) || ovf_direct;
+  assign refill_ovf_find_side = ovf_found ? ctx_side[ovf_ctx] : ovf_direct_side;
+  assign refill_ovf_find_key = ovf_found ? ctx_search[ovf_ctx] : sched_refill_ovf_level1.key;
   assign refill_ovf_find_urgent = ovf_found && (ovf_age_q == OvfAgeW'(OvfPatience));
 
   assign ovf_return_valid = sched_refill_ovf_valid && ovf_flight_valid_q[1];
-  assign ovf_return_ctx   = ovf_flight_ctx_q[1];
+  assign ovf_return_ctx = ovf_flight_ctx_q[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -114,45 +114,45 @@ module sdw_sched_refill_ctx
   // ---------------------------------------------------------------------------
   // Context registers
   // ---------------------------------------------------------------------------
-  logic                  active_q;
-  logic                  searching_q;
-  logic                  formed_q;
-  book_side_t            side_q;
-  key_t                  search_q;
-  logic                  pred_valid_q;
-  logic       [CtxW-1:0] pred_q;
-  logic                  partner_valid_q;
-  logic       [CtxW-1:0] partner_q;
-  logic                  exhausted_q;
-  key_t                  end_key_q;
-  logic                  cap_valid_q;
-  key_t                  cap_key_q;
-  logic                  ovf_wait_q;
-  logic                  ovf_sent_q;
-  logic                  ovf_tail_q;
-  logic                  bound_valid_q;
-  key_t                  bound_q;
-  logic                  bound_hit_q;
+  logic                                  active_q;
+  logic                                  searching_q;
+  logic                                  formed_q;
+  book_side_t                            side_q;
+  key_t                                  search_q;
+  logic                                  pred_valid_q;
+  logic       [   CtxW-1:0]              pred_q;
+  logic                                  partner_valid_q;
+  logic       [   CtxW-1:0]              partner_q;
+  logic                                  exhausted_q;
+  key_t                                  end_key_q;
+  logic                                  cap_valid_q;
+  key_t                                  cap_key_q;
+  logic                                  ovf_wait_q;
+  logic                                  ovf_sent_q;
+  logic                                  ovf_tail_q;
+  logic                                  bound_valid_q;
+  key_t                                  bound_q;
+  logic                                  bound_hit_q;
 
   // Slots hold levels after the search key in no particular order. While a
   // read is out, a slot's quantity and count hold the changes it misses.
-  slot_mask_t            slot_valid_q;
-  slot_mask_t            slot_known_q;
-  slot_mask_t            slot_issued_q;
-  slot_mask_t            slot_ovf_q;
-  key_t       [Entries-1:0] slot_key_q;
-  qty_t       [Entries-1:0] slot_qty_q;
-  count_t     [Entries-1:0] slot_count_q;
+  slot_mask_t                            slot_valid_q;
+  slot_mask_t                            slot_known_q;
+  slot_mask_t                            slot_issued_q;
+  slot_mask_t                            slot_ovf_q;
+  key_t       [Entries-1:0]              slot_key_q;
+  qty_t       [Entries-1:0]              slot_qty_q;
+  count_t     [Entries-1:0]              slot_count_q;
 
   // ---------------------------------------------------------------------------
   // Slot order
   // ---------------------------------------------------------------------------
-  logic [Entries-1:0][Entries-1:0] slot_before;
-  logic [Entries-1:0][        1:0] slot_rank;
-  slot_mask_t                      slot_first;
-  slot_mask_t                      slot_second;
-  slot_mask_t                      slot_last;
-  logic [                     2:0] slot_total;
+  logic       [Entries-1:0][Entries-1:0] slot_before;
+  logic       [Entries-1:0][        1:0] slot_rank;
+  slot_mask_t                            slot_first;
+  slot_mask_t                            slot_second;
+  slot_mask_t                            slot_last;
+  logic       [        2:0]              slot_total;
 
   always_comb begin
     for (int s = 0; s < Entries; s++) begin
@@ -200,7 +200,7 @@ module sdw_sched_refill_ctx
                                      input logic exhausted, input key_t end_key,
                                      input logic cap_valid, input key_t cap_key);
     return key_lt(search, key) && !(formed && !exhausted && key_lt(end_key, key)) &&
-           !(cap_valid && !key_lt(key, cap_key));
+        !(cap_valid && !key_lt(key, cap_key));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -237,11 +237,11 @@ module sdw_sched_refill_ctx
   end
 
   // Changes of the pass at each slot
-  slot_mask_t             slot_hit;
-  qty_t     [Entries-1:0] slot_dqty;
-  count_t   [Entries-1:0] slot_dcount;
-  qty_t     [Entries-1:0] slot_last_dqty;
-  count_t   [Entries-1:0] slot_last_dcount;
+  slot_mask_t               slot_hit;
+  qty_t       [Entries-1:0] slot_dqty;
+  count_t     [Entries-1:0] slot_dcount;
+  qty_t       [Entries-1:0] slot_last_dqty;
+  count_t     [Entries-1:0] slot_last_dcount;
 
   always_comb begin
     for (int s = 0; s < Entries; s++) begin
@@ -251,8 +251,9 @@ module sdw_sched_refill_ctx
       slot_last_dqty[s]   = '0;
       slot_last_dcount[s] = '0;
       for (int c = 0; c < 2; c++) begin
-        if (pass_use[c] && slot_valid_q[s] && (pass_change[c].key == slot_key_q[s]) &&
-            key_lt(search_q, pass_change[c].key)) begin
+        if (pass_use[c] && slot_valid_q[s] && (pass_change[c].key == slot_key_q[s]) && key_lt(
+                search_q, pass_change[c].key
+            )) begin
           slot_hit[s]    = 1'b1;
           slot_dqty[s]   = slot_dqty[s] + pass_change[c].dqty[QtyW-1:0];
           slot_dcount[s] = slot_dcount[s] + count_delta(pass_change[c].dcount);
@@ -301,12 +302,12 @@ module sdw_sched_refill_ctx
   // ---------------------------------------------------------------------------
   // Reads
   // ---------------------------------------------------------------------------
-  slot_mask_t                 slot_unread;
-  slot_mask_t                 unread_best;
+  slot_mask_t                  slot_unread;
+  slot_mask_t                  unread_best;
   slot_mask_t [LevelBanks-1:0] bank_unread_best;
   slot_mask_t [LevelBanks-1:0] slot_in_bank;
-  slot_mask_t                 read_pick;
-  slot_mask_t                 read_back;
+  slot_mask_t                  read_pick;
+  slot_mask_t                  read_back;
 
   always_comb begin
     for (int s = 0; s < Entries; s++) begin
@@ -387,17 +388,17 @@ module sdw_sched_refill_ctx
     if (refill_ctx_found_num > form_first) form_count = refill_ctx_found_num - form_first;
     if (form_count > form_limit) form_count = form_limit;
     for (int f = 0; f < FoundW; f++) form_keys[f] = refill_ctx_found_keys[2'(f+int'(form_first))];
-    form_search    = form_second ? refill_ctx_found_keys[1] : search_q;
+    form_search = form_second ? refill_ctx_found_keys[1] : search_q;
     form_exhausted = refill_ctx_found_exhausted &&
                      (refill_ctx_found_num <= (form_first + form_limit));
-    form_end_key   = (form_count != '0) ? form_keys[2'(form_count-3'd1)] : form_search;
+    form_end_key = (form_count != '0) ? form_keys[2'(form_count-3'd1)] : form_search;
     form_cap_valid = cap_valid_q;
-    form_cap_key   = cap_key_q;
+    form_cap_key = cap_key_q;
 
     // A bounded search that reaches its bound stops there and knows every
     // level up to the bound
     form_bound_cut = 1'b0;
-    bound_kept     = '0;
+    bound_kept = '0;
     for (int f = 0; f < FoundW; f++) begin
       if ((3'(f) < form_count) && !key_lt(bound_q, form_keys[f])) bound_kept = 3'(f + 1);
     end
@@ -423,24 +424,24 @@ module sdw_sched_refill_ctx
       keep_candidate[s] = slot_valid_q[s] && slot_known_q[s] && (slot_count_q[s] != '0) &&
                           !slot_found[s] &&
                           !(slot_ovf_q[s] && form_exhausted && refill_ctx_ovf_levels) &&
-                          in_region(slot_key_q[s], form_search, 1'b1, form_exhausted,
-                                    form_end_key, form_cap_valid, form_cap_key);
+                          in_region(slot_key_q[s], form_search, 1'b1, form_exhausted, form_end_key,
+                                    form_cap_valid, form_cap_key);
     end
-    keep_best = best_of(keep_candidate, slot_before);
-    keep_next = best_of(keep_candidate & ~keep_best, slot_before);
+    keep_best  = best_of(keep_candidate, slot_before);
+    keep_next  = best_of(keep_candidate & ~keep_best, slot_before);
     keep_valid = |keep_best;
-    keep_key = key_of(keep_best, slot_key_q);
-    keep_qty = '0;
+    keep_key   = key_of(keep_best, slot_key_q);
+    keep_qty   = '0;
     keep_count = '0;
     for (int s = 0; s < Entries; s++) begin
       keep_qty   = keep_qty | (slot_qty_q[s] & {QtyW{keep_best[s]}});
       keep_count = keep_count | (slot_count_q[s] & {CountW{keep_best[s]}});
     end
     keep_next_valid = |keep_next;
-    keep_next_key = key_of(keep_next, slot_key_q);
-    keep_next_qty = '0;
+    keep_next_key   = key_of(keep_next, slot_key_q);
+    keep_next_qty   = '0;
     keep_next_count = '0;
-    keep_next_ovf = |(keep_next & slot_ovf_q);
+    keep_next_ovf   = |(keep_next & slot_ovf_q);
     for (int s = 0; s < Entries; s++) begin
       keep_next_qty   = keep_next_qty | (slot_qty_q[s] & {QtyW{keep_next[s]}});
       keep_next_count = keep_next_count | (slot_count_q[s] & {CountW{keep_next[s]}});
@@ -450,22 +451,24 @@ module sdw_sched_refill_ctx
     // Two created levels are kept when they fit beside the found ones, and
     // the context is then capped at the third
     pair_cap_valid = form_cap_valid;
-    pair_cap_key   = form_cap_key;
-    if ((keep_third != '0) &&
-        (!pair_cap_valid || key_lt(key_of(keep_third, slot_key_q), pair_cap_key))) begin
+    pair_cap_key = form_cap_key;
+    if ((keep_third != '0) && (!pair_cap_valid || key_lt(
+            key_of(keep_third, slot_key_q), pair_cap_key
+        ))) begin
       pair_cap_valid = 1'b1;
       pair_cap_key   = key_of(keep_third, slot_key_q);
     end
     pair_count = '0;
     for (int f = 0; f < FoundW; f++) begin
       pair_take[f] = (3'(f) < form_count) &&
-                     !(pair_cap_valid && !key_lt(form_keys[f], pair_cap_key));
-      pair_count   = pair_count + 3'(pair_take[f]);
+          !(pair_cap_valid && !key_lt(form_keys[f], pair_cap_key));
+      pair_count = pair_count + 3'(pair_take[f]);
     end
     keep_pair = keep_next_valid && ((pair_count + 3'd2) <= 3'(Entries));
 
-    if (keep_next_valid && !keep_pair &&
-        (!form_cap_valid || key_lt(keep_next_key, form_cap_key))) begin
+    if (keep_next_valid && !keep_pair && (!form_cap_valid || key_lt(
+            keep_next_key, form_cap_key
+        ))) begin
       form_cap_valid = 1'b1;
       form_cap_key   = keep_next_key;
     end
@@ -473,7 +476,7 @@ module sdw_sched_refill_ctx
     // Found levels before the cap
     for (int f = 0; f < FoundW; f++) begin
       form_take[f] = (3'(f) < form_count) &&
-                     !(form_cap_valid && !key_lt(form_keys[f], form_cap_key));
+          !(form_cap_valid && !key_lt(form_keys[f], form_cap_key));
     end
     keep_slot = '0;
     for (int f = 0; f < FoundW; f++) keep_slot = keep_slot + 3'(form_take[f]);
@@ -537,15 +540,21 @@ module sdw_sched_refill_ctx
     end
     if (merge && pass_use[0] && (pass_change[0].dcount == 2'b01) &&
         (pass_change[0].key != merge_level[0].key) && (pass_change[0].key != merge_level[1].key) &&
-        key_lt(search_q, pass_change[0].key) &&
-        (!merge_cap_valid || key_lt(pass_change[0].key, merge_cap_key))) begin
+        key_lt(
+            search_q, pass_change[0].key
+        ) && (!merge_cap_valid || key_lt(
+            pass_change[0].key, merge_cap_key
+        ))) begin
       merge_cap_valid = 1'b1;
       merge_cap_key   = pass_change[0].key;
     end
     if (merge && pass_use[1] && (pass_change[1].dcount == 2'b01) &&
         (pass_change[1].key != merge_level[0].key) && (pass_change[1].key != merge_level[1].key) &&
-        key_lt(search_q, pass_change[1].key) &&
-        (!merge_cap_valid || key_lt(pass_change[1].key, merge_cap_key))) begin
+        key_lt(
+            search_q, pass_change[1].key
+        ) && (!merge_cap_valid || key_lt(
+            pass_change[1].key, merge_cap_key
+        ))) begin
       merge_cap_valid = 1'b1;
       merge_cap_key   = pass_change[1].key;
     end
@@ -554,8 +563,8 @@ module sdw_sched_refill_ctx
     merge_slot = '0;
     for (int f = 0; f < 2; f++) begin
       merge_take[f] = merge && (2'(f) < refill_ctx_ovf_num) && (merge_count[f] != '0) &&
-                      key_lt(search_q, merge_level[f].key) &&
-                      !(merge_cap_valid && !key_lt(merge_level[f].key, merge_cap_key));
+          key_lt(search_q, merge_level[f].key) &&
+          !(merge_cap_valid && !key_lt(merge_level[f].key, merge_cap_key));
     end
     merge_free = ~slot_valid_q;
     for (int f = 0; f < 2; f++) begin
@@ -632,14 +641,18 @@ module sdw_sched_refill_ctx
     if (refill_ctx_last_valid && (refill_ctx_last_side == refill_ctx_issue_side)) begin
       if (refill_ctx_last_change1.valid && (refill_ctx_last_change1.dcount == 2'b01) &&
           !(refill_ctx_last_ovf[1] && refill_ctx_issue_ovf) &&
-          key_lt(refill_ctx_issue_search, refill_ctx_last_change1.key)) begin
+          key_lt(
+              refill_ctx_issue_search, refill_ctx_last_change1.key
+          )) begin
         issue_create     = 1'b1;
         issue_change     = refill_ctx_last_change1;
         issue_change_ovf = refill_ctx_last_ovf[1];
       end
       if (refill_ctx_last_change0.valid && (refill_ctx_last_change0.dcount == 2'b01) &&
           !(refill_ctx_last_ovf[0] && refill_ctx_issue_ovf) &&
-          key_lt(refill_ctx_issue_search, refill_ctx_last_change0.key)) begin
+          key_lt(
+              refill_ctx_issue_search, refill_ctx_last_change0.key
+          )) begin
         issue_create     = 1'b1;
         issue_change     = refill_ctx_last_change0;
         issue_change_ovf = refill_ctx_last_ovf[0];
@@ -671,12 +684,12 @@ module sdw_sched_refill_ctx
   // ---------------------------------------------------------------------------
   // Slot registers
   // ---------------------------------------------------------------------------
-  slot_mask_t             slot_gone;
-  slot_mask_t             slot_valid_next;
-  slot_mask_t             slot_load;
-  slot_mask_t             slot_value_en;
-  qty_t     [Entries-1:0] slot_qty_next;
-  count_t   [Entries-1:0] slot_count_next;
+  slot_mask_t               slot_gone;
+  slot_mask_t               slot_valid_next;
+  slot_mask_t               slot_load;
+  slot_mask_t               slot_value_en;
+  qty_t       [Entries-1:0] slot_qty_next;
+  count_t     [Entries-1:0] slot_count_next;
 
   // Values of the slots that keep their level
   always_comb begin
@@ -746,12 +759,12 @@ module sdw_sched_refill_ctx
         end else if (form) begin
           slot_key_q[s]    <= form_kept_next ? keep_next_key :
                               form_kept ? keep_key : form_keys[s%FoundW];
-          slot_known_q[s]  <= form_kept || form_kept_next;
+          slot_known_q[s] <= form_kept || form_kept_next;
           slot_issued_q[s] <= 1'b0;
           slot_ovf_q[s]    <= form_kept_next ? keep_next_ovf :
                               (form_kept && |(keep_best & slot_ovf_q));
-          slot_qty_q[s]    <= form_kept_next ? keep_next_qty : keep_qty;
-          slot_count_q[s]  <= form_kept_next ? keep_next_count : keep_count;
+          slot_qty_q[s] <= form_kept_next ? keep_next_qty : keep_qty;
+          slot_count_q[s] <= form_kept_next ? keep_next_count : keep_count;
         end else if (merge_slot[0][s] || merge_slot[1][s]) begin
           slot_key_q[s]    <= merge_slot[0][s] ? merge_level[0].key : merge_level[1].key;
           slot_known_q[s]  <= 1'b1;
@@ -956,38 +969,38 @@ module sdw_sched_refill_ctx
   // State view
   // ---------------------------------------------------------------------------
   always_comb begin
-    ctx_refill_active            = active_q;
-    ctx_refill_searching         = searching_q;
-    ctx_refill_formed            = formed_q;
-    ctx_refill_ovf_wait          = ovf_wait_q;
-    ctx_refill_ovf_want          = active_q && ovf_wait_q && !ovf_sent_q;
-    ctx_refill_ovf_tail          = ovf_tail_q;
-    ctx_refill_side              = side_q;
-    ctx_refill_search            = search_q;
-    ctx_refill_pred_valid        = pred_valid_q;
-    ctx_refill_pred              = pred_q;
-    ctx_refill_partner_valid     = partner_valid_q;
-    ctx_refill_partner           = partner_q;
-    ctx_refill_exhausted         = exhausted_q;
-    ctx_refill_end_key           = end_key_q;
-    ctx_refill_last_key          = (slot_valid_q != '0) ? deepest_key : search_q;
-    ctx_refill_cap_valid         = cap_valid_q;
-    ctx_refill_bound_valid       = bound_valid_q;
-    ctx_refill_bound_hit         = bound_hit_q;
-    ctx_refill_entries           = slot_total;
+    ctx_refill_active = active_q;
+    ctx_refill_searching = searching_q;
+    ctx_refill_formed = formed_q;
+    ctx_refill_ovf_wait = ovf_wait_q;
+    ctx_refill_ovf_want = active_q && ovf_wait_q && !ovf_sent_q;
+    ctx_refill_ovf_tail = ovf_tail_q;
+    ctx_refill_side = side_q;
+    ctx_refill_search = search_q;
+    ctx_refill_pred_valid = pred_valid_q;
+    ctx_refill_pred = pred_q;
+    ctx_refill_partner_valid = partner_valid_q;
+    ctx_refill_partner = partner_q;
+    ctx_refill_exhausted = exhausted_q;
+    ctx_refill_end_key = end_key_q;
+    ctx_refill_last_key = (slot_valid_q != '0) ? deepest_key : search_q;
+    ctx_refill_cap_valid = cap_valid_q;
+    ctx_refill_bound_valid = bound_valid_q;
+    ctx_refill_bound_hit = bound_hit_q;
+    ctx_refill_entries = slot_total;
     ctx_refill_ready[0]          = (slot_first == '0) ||
                                    ((slot_first & (slot_known_q | slot_issued_q)) != '0);
     ctx_refill_ready[1]          = (slot_second == '0) ||
                                    ((slot_second & (slot_known_q | slot_issued_q)) != '0);
-    ctx_refill_known[0]          = (slot_first & slot_known_q) != '0;
-    ctx_refill_known[1]          = (slot_second & slot_known_q) != '0;
-    ctx_refill_level0            = '0;
-    ctx_refill_level1            = '0;
+    ctx_refill_known[0] = (slot_first & slot_known_q) != '0;
+    ctx_refill_known[1] = (slot_second & slot_known_q) != '0;
+    ctx_refill_level0 = '0;
+    ctx_refill_level1 = '0;
     for (int s = 0; s < Entries; s++) begin
-      if (slot_first[s]) ctx_refill_level0 = '{key: slot_key_q[s], qty: slot_qty_q[s],
-                                               count: slot_count_q[s]};
-      if (slot_second[s]) ctx_refill_level1 = '{key: slot_key_q[s], qty: slot_qty_q[s],
-                                                count: slot_count_q[s]};
+      if (slot_first[s])
+        ctx_refill_level0 = '{key: slot_key_q[s], qty: slot_qty_q[s], count: slot_count_q[s]};
+      if (slot_second[s])
+        ctx_refill_level1 = '{key: slot_key_q[s], qty: slot_qty_q[s], count: slot_count_q[s]};
     end
     ctx_refill_unread_valid = active_q && formed_q && (unread_best != '0);
     ctx_refill_unread_key   = key_of(unread_best, slot_key_q);

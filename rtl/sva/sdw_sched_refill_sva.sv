@@ -10,40 +10,40 @@ module sdw_sched_refill_sva
     parameter int unsigned CtxW        = $clog2(NumContexts),
     parameter int unsigned WaitBound   = 16
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
+    input logic                                    clk,
+    input logic                                    rst_n,
     // Chains
-    input logic                                   issue,
-    input logic                                   issue_pred_valid,
-    input logic                 [       CtxW-1:0] issue_pred,
-    input key_t                                   issue_search,
-    input logic                                   issue_ovf,
-    input logic                 [NumContexts-1:0] ctx_narrow,
-    input logic                 [NumContexts-1:0] ctx_active,
-    input logic                 [NumContexts-1:0] ctx_formed,
-    input logic                 [NumContexts-1:0] ctx_pred_valid,
-    input logic [NumContexts-1:0][      CtxW-1:0] ctx_pred,
-    input key_t                 [NumContexts-1:0] ctx_search,
-    input key_t                 [NumContexts-1:0] ctx_last_key,
-    input logic [NumContexts-1:0][           2:0] ctx_entries,
-    input book_side_t           [NumContexts-1:0] ctx_side,
-    input logic                 [NumContexts-1:0] ctx_bound_valid,
-    input logic                [NumBookSides-1:0] side_moving,
+    input logic                                    issue,
+    input logic                                    issue_pred_valid,
+    input logic       [        CtxW-1:0]           issue_pred,
+    input key_t                                    issue_search,
+    input logic                                    issue_ovf,
+    input logic       [ NumContexts-1:0]           ctx_narrow,
+    input logic       [ NumContexts-1:0]           ctx_active,
+    input logic       [ NumContexts-1:0]           ctx_formed,
+    input logic       [ NumContexts-1:0]           ctx_pred_valid,
+    input logic       [ NumContexts-1:0][CtxW-1:0] ctx_pred,
+    input key_t       [ NumContexts-1:0]           ctx_search,
+    input key_t       [ NumContexts-1:0]           ctx_last_key,
+    input logic       [ NumContexts-1:0][     2:0] ctx_entries,
+    input book_side_t [ NumContexts-1:0]           ctx_side,
+    input logic       [ NumContexts-1:0]           ctx_bound_valid,
+    input logic       [NumBookSides-1:0]           side_moving,
     // Overflow searches
-    input logic                                   refill_ovf_find_valid,
-    input logic                                   refill_ovf_find_urgent,
-    input logic                 [       CtxW-1:0] ovf_ctx,
-    input logic                                   sched_refill_ovf_grant,
-    input logic                                   sched_refill_ovf_valid,
-    input logic                 [            1:0] ovf_flight_valid_q,
-    input logic [            1:0][      CtxW-1:0] ovf_flight_ctx_q,
-    input ovf_owner_e                             owner_s0,
+    input logic                                    refill_ovf_find_valid,
+    input logic                                    refill_ovf_find_urgent,
+    input logic       [        CtxW-1:0]           ovf_ctx,
+    input logic                                    sched_refill_ovf_grant,
+    input logic                                    sched_refill_ovf_valid,
+    input logic       [             1:0]           ovf_flight_valid_q,
+    input logic       [             1:0][CtxW-1:0] ovf_flight_ctx_q,
+    input ovf_owner_e                              owner_s0,
     // Bounded waits
-    input logic                                   phase_odd,
-    input logic                                   refill_deep_read_valid,
-    input logic                                   deep_refill_read_grant,
-    input logic                                   ovf_found,
-    input logic                                   refill_sched_hold_start
+    input logic                                    phase_odd,
+    input logic                                    refill_deep_read_valid,
+    input logic                                    deep_refill_read_grant,
+    input logic                                    ovf_found,
+    input logic                                    refill_sched_hold_start
 );
 
   logic [NumContexts-1:0] ctx_entries_valid;
@@ -62,8 +62,9 @@ module sdw_sched_refill_sva
   // A search that follows a context starts strictly after that context's
   // search key, so a side searches no key twice.
   chain_moves_forward :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (issue && issue_pred_valid) |-> key_gt(issue_search, ctx_search[issue_pred]));
+  assert property (@(posedge clk) disable iff (!rst_n) (issue && issue_pred_valid) |-> key_gt(
+      issue_search, ctx_search[issue_pred]
+  ));
 
   capped_chain_from_last_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -82,7 +83,9 @@ module sdw_sched_refill_sva
       region_ok[i] = 1'b1;
       if (ctx_active[i] && ctx_pred_valid[i] && ctx_active[ctx_pred[i]] &&
           ctx_formed[ctx_pred[i]] && ctx_entries_valid[ctx_pred[i]] &&
-          key_gt(ctx_last_key[ctx_pred[i]], ctx_search[i])) begin
+          key_gt(
+              ctx_last_key[ctx_pred[i]], ctx_search[i]
+          )) begin
         region_ok[i] = 1'b0;
       end
     end
@@ -112,12 +115,14 @@ module sdw_sched_refill_sva
     sched_refill_ovf_grant |-> refill_ovf_find_valid);
 
   ovf_result_two_after_grant :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    sched_refill_ovf_valid |-> $past(sched_refill_ovf_grant, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) sched_refill_ovf_valid |-> $past(
+      sched_refill_ovf_grant, 2
+  ));
 
   ovf_grant_returns :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $past(sched_refill_ovf_grant, 2) |-> sched_refill_ovf_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      sched_refill_ovf_grant, 2
+  ) |-> sched_refill_ovf_valid);
 
   ovf_one_search_per_context :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -171,43 +176,44 @@ module sdw_sched_refill_sva
 
   // The hold covers one even start cycle and no more
   hold_two_cycles :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    refill_sched_hold_start && $past(refill_sched_hold_start) |=> !refill_sched_hold_start);
+  assert property (@(posedge clk) disable iff (!rst_n) refill_sched_hold_start && $past(
+      refill_sched_hold_start
+  ) |=> !refill_sched_hold_start);
 
 endmodule
 
 bind sdw_sched sdw_sched_refill_sva #(
     .NumContexts(NumContexts)
 ) u_sdw_sched_refill_sva (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .issue                 (u_refill.issue),
-    .issue_pred_valid      (u_refill.issue_pred_valid),
-    .issue_pred            (u_refill.issue_pred),
-    .issue_search          (u_refill.issue_search),
-    .issue_ovf             (u_refill.issue_ovf),
-    .ctx_narrow            (u_refill.ctx_narrow),
-    .ctx_active            (u_refill.ctx_active),
-    .ctx_formed            (u_refill.ctx_formed),
-    .ctx_pred_valid        (u_refill.ctx_pred_valid),
-    .ctx_pred              (u_refill.ctx_pred),
-    .ctx_search            (u_refill.ctx_search),
-    .ctx_last_key          (u_refill.ctx_last_key),
-    .ctx_entries           (u_refill.ctx_entries),
-    .ctx_side              (u_refill.ctx_side),
-    .ctx_bound_valid       (u_refill.ctx_bound_valid),
-    .side_moving           (side_moving),
-    .refill_ovf_find_valid (u_refill.refill_ovf_find_valid),
-    .refill_ovf_find_urgent(u_refill.refill_ovf_find_urgent),
-    .ovf_ctx               (u_refill.ovf_pick),
-    .sched_refill_ovf_grant(u_refill.sched_refill_ovf_grant),
-    .sched_refill_ovf_valid(u_refill.sched_refill_ovf_valid),
-    .ovf_flight_valid_q    (u_refill.ovf_flight_valid_q),
-    .ovf_flight_ctx_q      (u_refill.ovf_flight_ctx_q),
-    .owner_s0              (u_overflow.owner_s0),
-    .phase_odd             (u_refill.sched_refill_phase_odd),
-    .refill_deep_read_valid(u_refill.refill_deep_read_valid),
-    .deep_refill_read_grant(u_refill.deep_refill_read_grant),
-    .ovf_found             (u_refill.ovf_found),
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .issue                  (u_refill.issue),
+    .issue_pred_valid       (u_refill.issue_pred_valid),
+    .issue_pred             (u_refill.issue_pred),
+    .issue_search           (u_refill.issue_search),
+    .issue_ovf              (u_refill.issue_ovf),
+    .ctx_narrow             (u_refill.ctx_narrow),
+    .ctx_active             (u_refill.ctx_active),
+    .ctx_formed             (u_refill.ctx_formed),
+    .ctx_pred_valid         (u_refill.ctx_pred_valid),
+    .ctx_pred               (u_refill.ctx_pred),
+    .ctx_search             (u_refill.ctx_search),
+    .ctx_last_key           (u_refill.ctx_last_key),
+    .ctx_entries            (u_refill.ctx_entries),
+    .ctx_side               (u_refill.ctx_side),
+    .ctx_bound_valid        (u_refill.ctx_bound_valid),
+    .side_moving            (side_moving),
+    .refill_ovf_find_valid  (u_refill.refill_ovf_find_valid),
+    .refill_ovf_find_urgent (u_refill.refill_ovf_find_urgent),
+    .ovf_ctx                (u_refill.ovf_pick),
+    .sched_refill_ovf_grant (u_refill.sched_refill_ovf_grant),
+    .sched_refill_ovf_valid (u_refill.sched_refill_ovf_valid),
+    .ovf_flight_valid_q     (u_refill.ovf_flight_valid_q),
+    .ovf_flight_ctx_q       (u_refill.ovf_flight_ctx_q),
+    .owner_s0               (u_overflow.owner_s0),
+    .phase_odd              (u_refill.sched_refill_phase_odd),
+    .refill_deep_read_valid (u_refill.refill_deep_read_valid),
+    .deep_refill_read_grant (u_refill.deep_refill_read_grant),
+    .ovf_found              (u_refill.ovf_found),
     .refill_sched_hold_start(u_refill.refill_sched_hold_start)
 );

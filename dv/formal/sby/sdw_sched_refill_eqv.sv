@@ -161,7 +161,9 @@ module sdw_sched_refill_eqv
       .CtxW       (CtxW),
       .Entries    (Entries),
       .MaxPerSide (MaxPerSide)
-  ) u_refill (.*);
+  ) u_refill (
+      .*
+  );
 
   // ---------------------------------------------------------------------------
   // Compared outputs
