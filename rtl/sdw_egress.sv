@@ -15,6 +15,11 @@ module sdw_egress
     input  book_t ingress_egress_book,
     output logic  egress_ingress_room,
 
+    // Record beats of events waiting behind a slide
+    input  logic sched_egress_wait_push,
+    input  logic sched_egress_wait_pop,
+    output logic egress_sched_replay_room,
+
     output logic             m_axis_tvalid,
     input  logic             m_axis_tready,
     output logic [BeatW-1:0] m_axis_tdata,
@@ -347,9 +352,13 @@ module sdw_egress
   // ---------------------------------------------------------------------------
   // Credits
   // ---------------------------------------------------------------------------
+  // An event that waits behind a slide of its book gives its beats back and
+  // takes them again when it is replayed, so waiting events never hold the
+  // room that new starts need.
   credit_t free_q;
   credit_t free_next;
   logic    room_q;
+  logic    replay_room_q;
   logic    one_beat_queued;
 
   assign one_beat_queued = sched_egress_valid_s6 && !has_delta;
@@ -359,20 +368,31 @@ module sdw_egress
     if (ingress_egress_start) begin
       free_next = free_next - credit_t'(RecordBeats);
     end
+    if (sched_egress_wait_push) begin
+      free_next = free_next + credit_t'(RecordBeats);
+    end
+    if (sched_egress_wait_pop) begin
+      free_next = free_next - credit_t'(RecordBeats);
+    end
     free_next = free_next + credit_t'(one_beat_queued) + credit_t'(beat_out) - credit_t'(snap_push);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_q <= credit_t'(QueueBeats);
-      room_q <= 1'b0;
+      free_q        <= credit_t'(QueueBeats);
+      room_q        <= 1'b0;
+      replay_room_q <= 1'b0;
     end else begin
-      free_q <= free_next;
-      room_q <= (free_next >= credit_t'(RecordBeats) + credit_t'(snap_hold));
+      free_q        <= free_next;
+      room_q        <= (free_next >= credit_t'(RecordBeats) + credit_t'(snap_hold));
+      replay_room_q <= (free_next >= credit_t'(2 * RecordBeats) + credit_t'(snap_hold));
     end
   end
 
-  assign egress_ingress_room = room_q;
+  // A replay may take its beats in the same cycle as a start, so its room
+  // keeps the beats of one start back
+  assign egress_ingress_room      = room_q;
+  assign egress_sched_replay_room = replay_room_q;
 
   // ---------------------------------------------------------------------------
   // Walk record slot

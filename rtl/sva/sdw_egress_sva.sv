@@ -13,6 +13,9 @@ module sdw_egress_sva
     input logic                  sched_egress_valid_s6,
     input logic                  ingress_egress_start,
     input logic                  egress_ingress_room,
+    input logic                  sched_egress_wait_push,
+    input logic                  sched_egress_wait_pop,
+    input logic                  egress_sched_replay_room,
     input logic                  m_axis_tvalid,
     input logic                  m_axis_tready,
     input logic [BeatW-1:0]      m_axis_tdata,
@@ -96,7 +99,8 @@ module sdw_egress_sva
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + PendingW'(ingress_egress_start) - PendingW'(sched_egress_valid_s6);
+      pending_q <= pending_q + PendingW'(ingress_egress_start) + PendingW'(sched_egress_wait_pop) -
+                   PendingW'(sched_egress_valid_s6) - PendingW'(sched_egress_wait_push);
     end
   end
 
@@ -111,6 +115,13 @@ module sdw_egress_sva
 
   a_room_credit :
   assert property (egress_ingress_room |-> free_q >= 6'(RecordBeats));
+
+  a_replay_credit :
+  assert property (sched_egress_wait_pop |-> egress_sched_replay_room &&
+                   free_q >= 6'(2 * RecordBeats));
+
+  a_push_pending :
+  assert property (sched_egress_wait_push |-> pending_q != '0);
 
   // A walk record never shares a cycle with an event record, and never takes
   // a beat that an event start of the same cycle needs
@@ -142,6 +153,9 @@ bind sdw_egress sdw_egress_sva u_sdw_egress_sva (
     .sched_egress_valid_s6(sched_egress_valid_s6),
     .ingress_egress_start (ingress_egress_start),
     .egress_ingress_room  (egress_ingress_room),
+    .sched_egress_wait_push(sched_egress_wait_push),
+    .sched_egress_wait_pop(sched_egress_wait_pop),
+    .egress_sched_replay_room(egress_sched_replay_room),
     .m_axis_tvalid        (m_axis_tvalid),
     .m_axis_tready        (m_axis_tready),
     .m_axis_tdata         (m_axis_tdata),
