@@ -110,6 +110,8 @@ typedef struct {
   int          anchored[NUM_SIDES];
   int64_t      anchor[NUM_SIDES];
   int          ovf_levels[NUM_SIDES];
+  int          lost_pending;
+  int          logical_ovf;
 } book_state_t;
 
 typedef struct {
@@ -129,6 +131,11 @@ typedef struct {
   int          stash_high;
   int          ovf_used;
   int          ovf_high;
+  uint32_t     ovf_losses;
+
+  /* Book state of the last event as its record shows it, before its slide */
+  int          record_ovf;
+  int          record_levels[NUM_SIDES];
 
   /* Anchor moves made by the last event, per side */
   int          slid[NUM_SIDES];
@@ -487,9 +494,10 @@ static void book_clear(model_t *model, int book)
     state->levels[side].size = 0;
     state->anchored[side]    = 0;
   }
-  state->stale = 0;
-  state->armed = 0;
-  state->epoch = (state->epoch + 1) & 15;
+  state->stale        = 0;
+  state->lost_pending = 0;
+  state->armed        = 0;
+  state->epoch        = (state->epoch + 1) & 15;
 }
 
 /* -----------------------------------------------------------------------------
@@ -619,7 +627,7 @@ static int sliding_anchor(model_t *model, book_state_t *state, int side)
 }
 
 static int order_event(model_t *model, const event_in_t *event, int *event_side,
-                       change_t *changes, int *num_changes, int *rejected)
+                       change_t *changes, int *num_changes, int *rejected, int *slide_side)
 {
   book_state_t *state = &model->books[event->book];
   order_t      *order = map_find(&state->orders, event->id);
@@ -633,6 +641,7 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
 
   *num_changes = 0;
   *rejected    = 1;
+  *slide_side  = -1;
 
   /* Table lookup and quantity checks */
   switch (event->type) {
@@ -720,7 +729,7 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
   for (index = 0; index < *num_changes && sliding_on; index++)
     lost |= sliding_change(model, state, &changes[index], &wrap);
   if (sliding_on)
-    lost |= sliding_anchor(model, state, side);
+    *slide_side = side;
 
   for (index = 0; index < *num_changes && !outside && !sliding_on; index++) {
     if (!state->anchored[side]) {
@@ -780,8 +789,10 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
     return SDW_ERR_OVER_EXEC;
   if (wrap)
     return SDW_ERR_QTY_OVF;
-  if (lost)
+  if (lost) {
+    model->ovf_losses++;
     return SDW_ERR_OVF_FULL;
+  }
   return 0;
 }
 
@@ -855,7 +866,11 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   int           rejected = 0;
   int           error    = 0;
   int           beats    = 1;
+  int           slide_side = -1;
+  int           logical  = 0;
   int           stash;
+  int           book;
+  int           side;
 
   decode_beat(beat, &event);
   state      = &model->books[event.book];
@@ -871,6 +886,9 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
     model->cnt_clear++;
   } else if (state->stale) {
     rejected = 1;
+    if (state->lost_pending)
+      error = SDW_ERR_OVF_FULL;
+    state->lost_pending = 0;
   } else {
     if (!state->armed) {
       state->armed    = 1;
@@ -881,7 +899,7 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
       error    = SDW_ERR_SEQ_GAP;
     } else {
       state->expected = event.seq + 1;
-      error = order_event(model, &event, &event_side, changes, &num_changes, &rejected);
+      error = order_event(model, &event, &event_side, changes, &num_changes, &rejected, &slide_side);
     }
   }
 
@@ -899,11 +917,27 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   else
     beats = 2;
 
+  /* Overflow levels as the record stands */
+  state->logical_ovf = state->ovf_levels[BID] + state->ovf_levels[ASK];
+  model->record_ovf  = state->logical_ovf;
+  for (side = 0; side < NUM_SIDES; side++)
+    model->record_levels[side] = state->levels[side].size;
+  for (book = 0; book < NUM_BOOKS; book++)
+    logical += model->books[book].logical_ovf;
+  if (logical > model->ovf_high)
+    model->ovf_high = logical;
+
+  /* The slide lands after the record. A level it loses makes the book stale
+     now and is reported on the book's next record. */
+  if (slide_side >= 0 && sliding_anchor(model, state, slide_side)) {
+    state->stale        = 1;
+    state->lost_pending = 1;
+    model->ovf_losses++;
+  }
+
   stash = stash_live(model);
   if (stash > model->stash_high)
     model->stash_high = stash;
-  if (model->ovf_used > model->ovf_high)
-    model->ovf_high = model->ovf_used;
   return beats;
 }
 
@@ -1222,6 +1256,16 @@ int sdw_model_ovf_levels(int book, int side)
 unsigned sdw_model_slides(void)
 {
   return model_get()->cnt_slide;
+}
+
+int sdw_model_record_ovf(void)
+{
+  return model_get()->record_ovf;
+}
+
+int sdw_model_record_levels(int side)
+{
+  return model_get()->record_levels[side & 1];
 }
 
 int sdw_model_last_slide(int side, int *levels, long long *from, long long *to)
@@ -2734,12 +2778,12 @@ static void gen_ovf_fill(gen_t *gen, gen_event_t *event)
       gen->phase       = 1;
       gen->fill_book   = gen->focus_book;
       gen->fill_count  = 0;
-      gen->fill_errors = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+      gen->fill_errors = gen->shadow->ovf_losses;
     }
     return;
   }
 
-  if (gen->phase == 1 && gen->shadow->err_count[SDW_ERR_OVF_FULL] != gen->fill_errors) {
+  if (gen->phase == 1 && gen->shadow->ovf_losses != gen->fill_errors) {
     gen->phase      = 2;
     gen->counter    = 0;
     gen->fill_book  = (gen->fill_book + 1) % NUM_BOOKS;
@@ -2749,7 +2793,7 @@ static void gen_ovf_fill(gen_t *gen, gen_event_t *event)
     gen_mixed(gen, event);
     if (++gen->counter >= FILL_RESUME) {
       gen->phase       = 1;
-      gen->fill_errors = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+      gen->fill_errors = gen->shadow->ovf_losses;
     }
     return;
   }
@@ -3117,7 +3161,7 @@ static void gen_share_start(gen_t *gen)
 {
   gen->phase         = 1;
   gen->fill_count    = 0;
-  gen->fill_errors   = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+  gen->fill_errors   = gen->shadow->ovf_losses;
   gen->share_side    = (int)gen_below(gen, 2);
   gen->share_tail    = 0;
   gen->share_margin  = gen->share_variant ? 4 + (int)gen_below(gen, 16) : 0;
@@ -3154,7 +3198,7 @@ static void gen_ovf_book(gen_t *gen, gen_event_t *event)
     return;
   }
 
-  if (gen->phase == 1 && gen->shadow->err_count[SDW_ERR_OVF_FULL] != gen->fill_errors)
+  if (gen->phase == 1 && gen->shadow->ovf_losses != gen->fill_errors)
     gen->phase = 2;
 
   if (gen_below(gen, 2)) {

@@ -124,6 +124,11 @@ int      sdw_model_ovf_high_water(void);
 int      sdw_model_ovf_levels(int book, int side);
 unsigned sdw_model_slides(void);
 
+/* The last event's book as its record shows it, after the event's changes and
+ * before its own slide: overflow levels of both sides, and levels of one side */
+int      sdw_model_record_ovf(void);
+int      sdw_model_record_levels(int side);
+
 /* Anchor move of one side made by the last applied event: returns 1 when that
  * side slid, with the levels it moved to or from overflow (a spill that found
  * the store full counts) and the anchors before and after. */

@@ -910,7 +910,8 @@ static void test_slide(void)
   check_overflow(0, 0, 0, "no overflow yet");
   run_steps(slide_steps + 5, 1);
   check_anchor(3, ASK, 512, "anchor after better slide");
-  check_overflow(3, 3, 1, "three levels spilled");
+  check_overflow(3, 0, 1, "three levels spilled after the record");
+  check(sdw_model_record_ovf() == 0, "trigger record before its spill", "the trigger's record should count 0 overflow levels");
   check(sdw_model_ovf_levels(3, ASK) == 3 && sdw_model_level_count(3, ASK) == 6, "spilled levels kept",
         "book 3 ask should hold 6 levels, 3 in overflow");
   check_level(3, ASK, 5, 4735, 3, 1, "deepest level kept");
@@ -918,6 +919,8 @@ static void test_slide(void)
   /* Worse-price slide brings them back */
   run_steps(slide_steps + 6, 1);
   check_overflow(3, 3, 1, "touch inside band, no slide");
+  check(sdw_model_record_ovf() == 3 && sdw_model_record_levels(ASK) == 5, "next record counts the spill",
+        "the next record should count 3 overflow levels of 5 ask levels");
   run_steps(slide_steps + 7, 1);
   check_anchor(3, ASK, 768, "anchor after worse slide");
   check_overflow(0, 3, 2, "three levels restored");
@@ -957,7 +960,7 @@ static void test_slide(void)
   sdw_model_reset();
   run_steps(transient_steps, 2);
   check_anchor(13, ASK, 4672, "lone order moved beyond the window");
-  check_overflow(0, 0, 1, "transient entry");
+  check_overflow(0, 1, 1, "transient entry counts at the record");
 }
 
 /* -----------------------------------------------------------------------------
@@ -973,7 +976,7 @@ static const step_t fill_book5_steps[] = {
   {"book 5 ask 4735", ADD, 5, ASK, 4, 4735, 3, 3,
    ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4735, 3, 1},
   {"slide finds two entries for three levels", ADD, 5, ASK, 5, 890, 2, 4,
-   ASK, STALE, 0, 0, 0, 1, 890, 2, 1, 0},
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 0},
   {"book 5 stale", ADD, 5, ASK, 6, 1000, 1, 5,
    ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
 };
@@ -1009,16 +1012,12 @@ static const step_t full_steps[] = {
    ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
 };
 
-static void test_ovf_full(void)
+/* Book 4 holds an ask at 1000 and the given number of levels beyond its window */
+static void fill_book4(int entries)
 {
-  step_t    step;
-  int       index;
-  long long anchor;
+  step_t step;
+  int    index;
 
-  sdw_model_set_sliding(1);
-  sdw_model_reset();
-
-  /* Book 4 takes 254 entries */
   memset(&step, 0, sizeof(step));
   step.name       = "book 4 ask 1000";
   step.type       = ADD;
@@ -1033,7 +1032,7 @@ static void test_ovf_full(void)
   step.ask_qty    = 1;
   step.best_count = 1;
   run_step(&step);
-  for (index = 0; index < 254; index++) {
+  for (index = 0; index < entries; index++) {
     step.name   = "book 4 deep add";
     step.id     = 2 + (uint64_t)index;
     step.price  = 5000 + index;
@@ -1044,13 +1043,23 @@ static void test_ovf_full(void)
     step.count0 = 1;
     run_step(&step);
   }
+}
+
+static void test_ovf_full(void)
+{
+  long long anchor;
+
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+
+  fill_book4(254);
   check_overflow(254, 254, 0, "254 entries in use");
 
   /* Slide spills 4735 and 4720, and 4700 is lost */
   run_steps(fill_book5_steps, 5);
-  check_overflow(256, 256, 1, "store full after slide");
-  check(sdw_model_err_count(8) == 1 && sdw_model_stale(5), "slide raises ERR_OVF_FULL",
-        "ERR_OVF_FULL should count 1 and book 5 be stale");
+  check_overflow(256, 254, 1, "store full after slide");
+  check(sdw_model_err_count(8) == 0 && sdw_model_stale(5), "slide loss makes the book stale",
+        "ERR_OVF_FULL should count 0 and book 5 be stale");
   check(sdw_model_level_count(5, ASK) == 4 && sdw_model_ovf_levels(5, ASK) == 2, "book 5 levels",
         "book 5 ask should hold 4 levels, 2 in overflow");
   check_level(5, ASK, 0, 890, 2, 1, "book 5 level 0");
@@ -1059,6 +1068,9 @@ static void test_ovf_full(void)
   check_level(5, ASK, 3, 4735, 3, 1, "book 5 keeps 4735");
   check_anchor(5, ASK, 512, "stale book slid");
   run_steps(fill_book5_steps + 5, 1);
+  check_overflow(256, 256, 1, "next record counts the spill");
+  check(sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100, "next record raises ERR_OVF_FULL",
+        "ERR_OVF_FULL should count 1");
 
   /* Deep add finds no entry, others still work */
   run_steps(full_steps, 2);
@@ -1097,6 +1109,70 @@ static void test_ovf_full(void)
   sdw_model_set_sliding(0);
   check(sdw_model_counter(SDW_OVF_LEVEL) == 0 && sdw_model_counter(SDW_CNT_SLIDE) == 0, "planned registers",
         "OVF_LEVEL and CNT_SLIDE should read 0 with sliding off");
+  sdw_model_reset();
+}
+
+/* -----------------------------------------------------------------------------
+ * Spill loss reported after the trigger
+ * -------------------------------------------------------------------------- */
+static const step_t loss_clear_steps[] = {
+  {"book 5 ask 1000", ADD, 5, ASK, 1, 1000, 5, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 0},
+  {"book 5 ask 4700", ADD, 5, ASK, 2, 4700, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 1, 1},
+  {"book 5 ask 4720", ADD, 5, ASK, 3, 4720, 2, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 2, 1},
+  {"spill loses 4700", ADD, 5, ASK, 4, 890, 2, 3,
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 0},
+  {"clear carries no error of the old book", CLEAR, 5, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"book 5 valid again", ADD, 5, ASK, 5, 1000, 3, 9,
+   ASK, 0, 0, 0, 0, 1, 1000, 3, 1, 0},
+};
+
+static const step_t loss_listed_steps[] = {
+  {"book 5 ask 1000", ADD, 5, ASK, 1, 1000, 5, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 0},
+  {"book 5 ask 4700", ADD, 5, ASK, 2, 4700, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 1, 1},
+  {"book 5 ask 4700 again", ADD, 5, ASK, 3, 4700, 2, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 3, 2},
+  {"book 5 ask 4720", ADD, 5, ASK, 4, 4720, 3, 3,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 3, 1},
+  {"trigger lists the level its spill loses", MODIFY, 5, ASK, 3, 890, 2, 4,
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 1, 4700, 1, 1},
+  {"next record raises the error", DELETE, 5, ASK, 1, 0, 0, 5,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
+  {"later records raise nothing", DELETE, 5, ASK, 4, 0, 0, 6,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
+};
+
+static void test_spill_loss(void)
+{
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+
+  /* A clear right behind the trigger forgets the loss, and the spilled entry
+     never shows in the high water because no record of the book counts it */
+  fill_book4(255);
+  run_steps(loss_clear_steps, 4);
+  check(sdw_model_stale(5) && sdw_model_err_count(8) == 0, "loss pending", "book 5 should be stale, no error yet");
+  run_steps(loss_clear_steps + 4, 2);
+  check(!sdw_model_stale(5) && sdw_model_err_count(8) == 0 && sdw_model_err_status() == 0, "clear forgets the loss",
+        "book 5 should be valid and ERR_OVF_FULL never raised");
+  check_overflow(255, 255, 1, "clear frees the spilled entry");
+
+  /* The trigger's record is the one it would have without the slide */
+  sdw_model_reset();
+  fill_book4(255);
+  run_steps(loss_listed_steps, 5);
+  check(sdw_model_record_levels(ASK) == 4 && sdw_model_level_count(5, ASK) == 3, "trigger record before the loss",
+        "the trigger's record should see 4 ask levels and the book keep 3");
+  run_steps(loss_listed_steps + 5, 2);
+  check(sdw_model_err_count(8) == 1 && sdw_model_counter(0x00C) == 0x20, "one error for the loss",
+        "ERR_OVF_FULL should count 1 and only book 5 be stale");
+  check(sdw_model_audit() == 0, "spill loss audit", "model audit reported faults");
+  sdw_model_set_sliding(0);
   sdw_model_reset();
 }
 
@@ -1806,6 +1882,7 @@ int main(void)
   test_generator();
   test_slide();
   test_ovf_full();
+  test_spill_loss();
   test_epoch_reuse();
   test_consumer_record();
   test_consumer_snapshot();
