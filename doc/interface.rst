@@ -621,8 +621,18 @@ start write until SNAP_END is queued, and CNT_SNAPSHOT counts once when
 SNAP_END is queued. A start written while the bit is high sets ERR_SNAP_BUSY
 and increments CNT_ERR[11] at the end of the access phase, and the running
 walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every anchor move
-as section 5.8 defines it. OVF_LEVEL gives the levels held in the overflow
-store and their highest count since reset.
+as section 5.8 defines it.
+
+The occupancy field of OVF_LEVEL is the number of overflow entries in use. Its
+high water is taken over one count per book, which changes only when an event
+record of that book is queued. At the record of an event, the book's count
+becomes the number of its overflow levels after the event's own changes and
+after the slides of every earlier event of the book. The event's own slide is
+counted at the book's next record, and a clear sets the count to 0 at its
+record. Each time an event record is queued, the high water becomes the
+larger of its value and the sum of the 16 counts. An entry that an event
+takes and its own slide frees again therefore counts, and entries of a slide
+whose book is cleared before its next record do not.
 
 Reset and Initialization
 ========================
