@@ -39,6 +39,8 @@ package sdw_tb_pkg;
   );
   import "DPI-C" function int sdw_model_ovf_occupancy();
   import "DPI-C" function int sdw_model_ovf_high_water();
+  import "DPI-C" function int sdw_model_record_ovf();
+  import "DPI-C" function int sdw_model_record_levels(input int side);
   import "DPI-C" function void sdw_gen_init(input int unsigned seed, input int profile);
   import "DPI-C" function void sdw_gen_next(output bit [BeatW-1:0] beat);
 
@@ -63,6 +65,7 @@ package sdw_tb_pkg;
   localparam int LateReportLimit = 1000;
   localparam int MaxLiveOrders   = 32768;
   localparam int CaseReportLimit = 8;
+  localparam int SlideLineLimit  = 2000;
 
   localparam logic [ApbAddrW-1:0] RegId           = 12'h000;
   localparam logic [ApbAddrW-1:0] RegVersion      = 12'h004;
@@ -186,6 +189,8 @@ package sdw_tb_pkg;
     bit [1:0]       slid;           // sides whose anchor the model moved
     longint         behind_slide;   // pending slide of its book, or -1
     int             slides_pending; // pending slides of all books
+    bit             stopped;        // accepted while its book was stopped
+    int             record_ovf;     // overflow levels of its book at its record
   } expect_t;
 
   // Anchor move predicted by the model, waiting for its pulse
@@ -195,6 +200,7 @@ package sdw_tb_pkg;
     int     levels;
     longint from_anchor;
     longint to_anchor;
+    bit     stopped;       // trigger was itself stopped
   } slide_t;
 
   // ---------------------------------------------------------------------------
@@ -212,7 +218,9 @@ package sdw_tb_pkg;
     longint      records;
     longint      mismatches;
 
-    // Slides: model moves against pulses of the design's slide counter
+    // Slides: model moves against pulses of the design's slide counter. The
+    // testbench turns this off when sdw_top has no slide counter nets, and no
+    // slide can then stop a book.
     bit          check_slides;
     slide_t      slides_due[NumBookSides][$];
     longint      slide_count[NumBookSides];
@@ -239,11 +247,36 @@ package sdw_tb_pkg;
     longint      late_other;
     longint      late_quiet;
 
+    // Per book: latency of events not stopped and of stopped events
+    longint      book_events[NumBooks];
+    int          book_max[NumBooks];
+    longint      book_late[NumBooks];
+    longint      stopped_count[NumBooks];
+    longint      stopped_sum[NumBooks];
+    int          stopped_max[NumBooks];
+    longint      stall_cycles[NumBooks];
+
+    // Per book: slides of at most SlideSmallMoves levels against SlideLimit,
+    // slides triggered by a stopped event, and longer slides
+    longint      slide_checked[NumBooks];
+    longint      slide_checked_sum[NumBooks];
+    int          slide_checked_max[NumBooks];
+    longint      slide_checked_over[NumBooks];
+    longint      slide_stopped[NumBooks];
+    int          slide_stopped_max[NumBooks];
+    longint      slide_large[NumBooks];
+    int          slide_large_max[NumBooks];
+    int          slide_lines;
+
+    // OVF_LEVEL high water from the per-book counts, in output order
+    int          logical_ovf[NumBooks];
+    int          ovf_high;
+
     function new(int unsigned seed_value);
       seed          = seed_value;
       check_latency = 1'b1;
       print_latency = 1'b0;
-      check_slides  = 1'b0;
+      check_slides  = 1'b1;
       if (!$value$plusargs("report_limit=%d", report_limit)) report_limit = CaseReportLimit;
       flush();
       failures      = 0;
@@ -266,6 +299,24 @@ package sdw_tb_pkg;
       ovf_full_book     = -1;
       ovf_full_index    = -1;
       ovf_full_slid     = 1'b0;
+      slide_lines       = 0;
+      for (int b = 0; b < NumBooks; b++) begin
+        book_events[b]        = 0;
+        book_max[b]           = 0;
+        book_late[b]          = 0;
+        stopped_count[b]      = 0;
+        stopped_sum[b]        = 0;
+        stopped_max[b]        = 0;
+        stall_cycles[b]       = 0;
+        slide_checked[b]      = 0;
+        slide_checked_sum[b]  = 0;
+        slide_checked_max[b]  = 0;
+        slide_checked_over[b] = 0;
+        slide_stopped[b]      = 0;
+        slide_stopped_max[b]  = 0;
+        slide_large[b]        = 0;
+        slide_large_max[b]    = 0;
+      end
       for (int i = 0; i < NumBookSides; i++) begin
         slide_count[i]       = 0;
         slide_small[i]       = 0;
@@ -276,10 +327,26 @@ package sdw_tb_pkg;
       end
     endfunction
 
+    // Called with every block reset, which also clears the high water
     function void flush();
       for (int b = 0; b < NumBooks; b++) pending[b].delete();
       for (int i = 0; i < NumBookSides; i++) slides_due[i].delete();
       for (int b = 0; b < NumBooks; b++) last_top[b] = '0;
+      for (int b = 0; b < NumBooks; b++) logical_ovf[b] = 0;
+      ovf_high = 0;
+    endfunction
+
+    // A book is stopped while a slide of it that moves levels has not ended,
+    // and while an earlier stopped event of it has not produced its record
+    function bit book_stopped(int book);
+      for (int side = 0; side < 2; side++)
+        foreach (slides_due[2*book+side][i]) if (slides_due[2*book+side][i].levels > 0) return 1'b1;
+      foreach (pending[book][i]) if (pending[book][i].stopped) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void stall(int book);
+      stall_cycles[book]++;
     endfunction
 
     function int slides_outstanding();
@@ -302,24 +369,36 @@ package sdw_tb_pkg;
     // Model step on every accepted input beat
     function void accept(bit [BeatW-1:0] beat, longint cycle, longint index);
       expect_t     entry;
+      int          book = int'(beat[11:8]);
       int unsigned ovf_full_before = sdw_model_err_count(ErrOvfFull);
+      bit          stale_before = sdw_model_stale(book) != 0;
+      bit          spill_loss;
+      bit          own_loss;
       entry.event_beat   = beat;
+      entry.stopped      = book_stopped(book);
       entry.beats        = sdw_model_apply(beat, entry.beat0, entry.beat1);
+      entry.record_ovf   = sdw_model_record_ovf();
       entry.accept_cycle = cycle;
       entry.index        = index;
       if (entry.beats != 1 && entry.beats != 2) begin
         fail($sformatf("event=%0d model returned %0d beats", index, entry.beats));
         entry.beats = 1;
       end
-      note_slides(entry, int'(beat[11:8]));
-      note_jumps(entry.beat0, int'(beat[11:8]));
-      if (sdw_model_err_count(ErrOvfFull) != ovf_full_before) begin
+      note_slides(entry, book);
+      note_jumps(entry.beat0, book);
+
+      // A level lost by the event's own change raises the error on its own
+      // record. One lost by its slide leaves the record valid and the book
+      // stale, and the error comes with the book's next record.
+      spill_loss = entry.slid != 0 && sdw_model_stale(book) != 0 && !entry.beat0[11];
+      own_loss   = sdw_model_err_count(ErrOvfFull) != ovf_full_before && !stale_before;
+      if (spill_loss || own_loss) begin
         ovf_full_events++;
-        ovf_full_book  = int'(beat[11:8]);
+        ovf_full_book  = book;
         ovf_full_index = index;
-        ovf_full_slid  = entry.slid != 0;
+        ovf_full_slid  = spill_loss;
       end
-      pending[beat[11:8]].push_back(entry);
+      pending[book].push_back(entry);
     endfunction
 
     // Touch moves of exactly JumpTicks, from the expected records
@@ -359,12 +438,13 @@ package sdw_tb_pkg;
         slot                = 2 * book + side;
         move.accept_cycle   = entry.accept_cycle;
         move.index          = entry.index;
+        move.stopped        = entry.stopped;
         entry.slid[side]    = 1'b1;
         model_slide_count[slot]++;
         model_slides++;
         if (move.levels > SlideSmallMoves) model_large_moves++;
         else if (move.levels > 0) model_small_moves++;
-        slides_due[slot].push_back(move);
+        if (check_slides) slides_due[slot].push_back(move);
       end
     endfunction
 
@@ -372,6 +452,7 @@ package sdw_tb_pkg;
     function void slide_pulse(int slot, longint cycle);
       slide_t move;
       int     latency;
+      int     book;
       if (!check_slides) return;
       if (slides_due[slot].size() == 0) begin
         slide_extra++;
@@ -381,13 +462,33 @@ package sdw_tb_pkg;
       end
       move    = slides_due[slot].pop_front();
       latency = int'(cycle - move.accept_cycle);
+      book    = slot / 2;
       slide_count[slot]++;
       slide_sum[slot] += latency;
       if (latency > slide_max[slot]) slide_max[slot] = latency;
-      if (move.levels <= SlideSmallMoves) begin
+      if (slide_lines < SlideLineLimit) begin
+        slide_lines++;
+        $display("SLIDE event=%0d book=%0d side=%0d levels=%0d anchor %0d to %0d trigger_stopped=%0d time=%0d",
+                 move.index, book, slot % 2, move.levels, move.from_anchor, move.to_anchor, move.stopped,
+                 latency);
+      end
+
+      // A stopped trigger reaches the level pipeline only after its book's
+      // earlier slide, so its slide time is printed apart
+      if (move.stopped) begin
+        slide_stopped[book]++;
+        if (latency > slide_stopped_max[book]) slide_stopped_max[book] = latency;
+      end else if (move.levels > SlideSmallMoves) begin
+        slide_large[book]++;
+        if (latency > slide_large_max[book]) slide_large_max[book] = latency;
+      end else begin
         slide_small[slot]++;
+        slide_checked[book]++;
+        slide_checked_sum[book] += latency;
         if (latency > slide_small_max[slot]) slide_small_max[slot] = latency;
+        if (latency > slide_checked_max[book]) slide_checked_max[book] = latency;
         if (latency > SlideLimit) begin
+          slide_checked_over[book]++;
           slide_over++;
           if (slide_over <= LateReportLimit)
             $display("SLOW seed=%0d event=%0d book=%0d side=%0d levels=%0d anchor %0d to %0d latency=%0d",
@@ -402,35 +503,83 @@ package sdw_tb_pkg;
 
     function void slide_summary();
       longint total = 0;
-      longint few   = 0;
-      longint due   = 0;
+      longint checked = 0;
+      longint due = 0;
       int     worst = 0;
-      int     worst_small = 0;
-      $display("INFO slides: book side    model  pulsed  <=4 lvl   mean   max  max<=4");
-      for (int i = 0; i < NumBookSides; i++) begin
-        total += slide_count[i];
-        few   += slide_small[i];
-        due   += slides_due[i].size();
-        if (slide_max[i] > worst) worst = slide_max[i];
-        if (slide_small_max[i] > worst_small) worst_small = slide_small_max[i];
-        if (model_slide_count[i] == 0) continue;
-        $display("INFO slides: %4d %4s %8d %7d %8d %6.1f %5d %7d", i / 2, i % 2 != 0 ? "ask" : "bid",
-                 model_slide_count[i], slide_count[i], slide_small[i],
-                 slide_count[i] != 0 ? real'(slide_sum[i]) / real'(slide_count[i]) : 0.0,
-                 slide_max[i], slide_small_max[i]);
+      int     stopped_worst = 0;
+      int     large_worst = 0;
+      longint stopped_total = 0;
+      longint large_total = 0;
+      $display("INFO slides: book  model  ended  <=%0d lvl   mean   max  over %0d  stopped trigger max  >%0d lvl   max",
+               SlideSmallMoves, SlideLimit, SlideSmallMoves);
+      for (int b = 0; b < NumBooks; b++) begin
+        for (int side = 0; side < 2; side++) begin
+          total += slide_count[2*b+side];
+          due   += slides_due[2*b+side].size();
+        end
+        checked       += slide_checked[b];
+        stopped_total += slide_stopped[b];
+        large_total   += slide_large[b];
+        if (slide_checked_max[b] > worst) worst = slide_checked_max[b];
+        if (slide_stopped_max[b] > stopped_worst) stopped_worst = slide_stopped_max[b];
+        if (slide_large_max[b] > large_worst) large_worst = slide_large_max[b];
+        if (model_slide_count[2*b] + model_slide_count[2*b+1] == 0) continue;
+        $display("INFO slides: %4d %6d %6d %8d %6.1f %5d %7d %8d %5d %8d %5d", b,
+                 model_slide_count[2*b] + model_slide_count[2*b+1],
+                 slide_count[2*b] + slide_count[2*b+1], slide_checked[b],
+                 slide_checked[b] != 0 ? real'(slide_checked_sum[b]) / real'(slide_checked[b]) : 0.0,
+                 slide_checked_max[b], slide_checked_over[b], slide_stopped[b], slide_stopped_max[b],
+                 slide_large[b], slide_large_max[b]);
       end
-      $display("INFO slides: %0d matched, %0d of at most %0d levels, %0d over %0d cycles, %0d never pulsed, %0d unexpected pulses, max %0d cycles, max %0d cycles at most %0d levels",
-               total, few, SlideSmallMoves, slide_over, SlideLimit, due, slide_extra, worst,
-               worst_small, SlideSmallMoves);
-      $display("INFO latency: max %0d cycles over events that slide no anchor, max %0d over sliding events, %0d late (%0d behind a slide of their book, %0d while another book slid, %0d with no slide pending)",
-               max_latency, max_slide_record_latency, late_count, late_behind, late_other,
-               late_quiet);
+      $display("INFO slides: %0d ended, %0d of at most %0d levels with max %0d cycles and %0d over %0d, %0d with a stopped trigger (max %0d), %0d of more levels (max %0d), %0d never ended, %0d unexpected ends",
+               total, checked, SlideSmallMoves, worst, slide_over, SlideLimit, stopped_total,
+               stopped_worst, large_total, large_worst, due, slide_extra);
       if (due != 0) begin
         for (int i = 0; i < NumBookSides; i++)
           if (slides_due[i].size() != 0)
             fail($sformatf("slide of book=%0d side=%0d after event=%0d never pulsed (%0d due)",
                            i / 2, i % 2, slides_due[i][0].index, slides_due[i].size()));
       end
+    endfunction
+
+    // Latency per book, events not stopped against LatencyLimit and stopped
+    // events apart, with the cycles a beat of the book was held off
+    function void latency_summary();
+      longint stopped_total = 0;
+      int     stopped_worst = 0;
+      longint stalls = 0;
+      $display("INFO latency: book  events  max  over %0d  stopped   mean   max  held off", LatencyLimit);
+      for (int b = 0; b < NumBooks; b++) begin
+        stopped_total += stopped_count[b];
+        stalls        += stall_cycles[b];
+        if (stopped_max[b] > stopped_worst) stopped_worst = stopped_max[b];
+        if (book_events[b] == 0 && stall_cycles[b] == 0) continue;
+        $display("INFO latency: %4d %7d %4d %7d %8d %6.1f %5d %9d", b, book_events[b], book_max[b],
+                 book_late[b], stopped_count[b],
+                 stopped_count[b] != 0 ? real'(stopped_sum[b]) / real'(stopped_count[b]) : 0.0,
+                 stopped_max[b], stall_cycles[b]);
+      end
+      $display("INFO latency: max %0d cycles over events of books not stopped, %0d over %0d (%0d behind a slide of their book, %0d while another book slid, %0d with no slide pending), %0d stopped events with max %0d cycles, max %0d over slide triggers, %0d cycles with a beat held off",
+               max_latency, late_count, LatencyLimit, late_behind, late_other, late_quiet,
+               stopped_total, stopped_worst, max_slide_record_latency, stalls);
+    endfunction
+
+    function int count_stopped();
+      longint total = 0;
+      for (int b = 0; b < NumBooks; b++) total += stopped_count[b];
+      return int'(total);
+    endfunction
+
+    function int worst_stopped_latency();
+      int worst = 0;
+      for (int b = 0; b < NumBooks; b++) if (stopped_max[b] > worst) worst = stopped_max[b];
+      return worst;
+    endfunction
+
+    function int worst_slide_time();
+      int worst = 0;
+      for (int b = 0; b < NumBooks; b++) if (slide_checked_max[b] > worst) worst = slide_checked_max[b];
+      return worst;
     endfunction
 
     function void report_case(string reason, expect_t entry, bit [BeatW-1:0] actual[$]);
@@ -449,6 +598,7 @@ package sdw_tb_pkg;
       expect_t entry;
       int      book;
       int      latency;
+      int      total_ovf;
       bit      same;
       records++;
       if (beats[0][2:0] != RecTop) begin
@@ -463,6 +613,12 @@ package sdw_tb_pkg;
       end
       entry = pending[book].pop_front();
 
+      // OVF_LEVEL high water, taken as each event record is queued
+      logical_ovf[book] = entry.record_ovf;
+      total_ovf = 0;
+      for (int b = 0; b < NumBooks; b++) total_ovf += logical_ovf[b];
+      if (total_ovf > ovf_high) ovf_high = total_ovf;
+
       same = beats.size() == entry.beats && beats[0] == entry.beat0;
       if (same && entry.beats == 2) same = beats[1] == entry.beat1;
       latency = int'(first_valid_cycle - entry.accept_cycle);
@@ -474,16 +630,25 @@ package sdw_tb_pkg;
                    first_valid_cycle);
       end
       if (print_latency)
-        $display("LATENCY event=%0d book=%0d type=%0d seq=%0d slid=%0d accepted=%0d latency=%0d", entry.index,
-                 book, entry.event_beat[2:0], entry.event_beat[191:160], entry.slid != 0, entry.accept_cycle,
-                 latency);
+        $display("LATENCY event=%0d book=%0d type=%0d seq=%0d slid=%0d stopped=%0d accepted=%0d latency=%0d",
+                 entry.index, book, entry.event_beat[2:0], entry.event_beat[191:160], entry.slid != 0,
+                 entry.stopped, entry.accept_cycle, latency);
 
-      // An event that slides an anchor has no latency bound
-      if (entry.slid != 0) begin
-        if (latency > max_slide_record_latency) max_slide_record_latency = latency;
+      // A stopped event waits for its book's slide and has no fixed bound.
+      // Every other event, a slide trigger included, has LatencyLimit.
+      if (entry.stopped) begin
+        stopped_count[book]++;
+        stopped_sum[book] += latency;
+        if (latency > stopped_max[book]) stopped_max[book] = latency;
       end else begin
+        book_events[book]++;
+        if (latency > book_max[book]) book_max[book] = latency;
+        if (entry.slid != 0 && latency > max_slide_record_latency) max_slide_record_latency = latency;
         if (latency > max_latency) max_latency = latency;
-        if (check_latency && latency > LatencyLimit) late(entry, latency, beats);
+        if (check_latency && latency > LatencyLimit) begin
+          book_late[book]++;
+          late(entry, latency, beats);
+        end
       end
     endfunction
 

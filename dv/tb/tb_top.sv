@@ -195,6 +195,7 @@ module tb_top;
     if (rst_n && s_axis_tvalid && !s_axis_tready && first_accept_cycle >= 0) begin
       input_stalls++;
       input_throttled = 1'b1;
+      scoreboard.stall(int'(s_axis_tdata[11:8]));
       if (check_stalls && input_stalls <= CaseReportLimit)
         fail($sformatf("s_axis_tready low at cycle %0d with beat %0d offered", cycle,
                        events_accepted));
@@ -427,6 +428,11 @@ module tb_top;
     return bits;
   endfunction
 
+  // Occupancy from the model, high water from the records as they left
+  function automatic logic [ApbDataW-1:0] expected_ovf_level();
+    return (sdw_model_counter('h028) & 32'h1FF) | (ApbDataW'(scoreboard.ovf_high) << 16);
+  endfunction
+
   function automatic logic [ApbDataW-1:0] model_epochs(int first_book);
     logic [ApbDataW-1:0] bits = '0;
     for (int b = 0; b < 8; b++) bits[4*b+:4] = 4'(sdw_model_epoch(first_book + b));
@@ -468,7 +474,7 @@ module tb_top;
     int unsigned expected;
     int          checked = 0;
     for (int offset = 0; offset <= 'h094; offset += 4) begin
-      expected = sdw_model_counter(offset);
+      expected = offset == 'h028 ? expected_ovf_level() : sdw_model_counter(offset);
       if (offset == 'h01C || offset == 'h03C || offset == 'h060 || expected == Unmodeled) continue;
       expect_register(register_name(offset), ApbAddrW'(offset), expected);
       checked++;
@@ -593,11 +599,15 @@ module tb_top;
   function automatic void finish_test();
     int failures;
     fill_report();
+    scoreboard.slide_summary();
+    scoreboard.latency_summary();
     if (assertions_off) fail("assertions were off");
     failures = scoreboard.failures;
-    $display("RESULT test=%s seed=%0d events=%0d records=%0d mismatches=%0d max_latency=%0d stalls=%0d failures=%0d %s",
+    $display("RESULT test=%s seed=%0d events=%0d records=%0d mismatches=%0d max_latency=%0d stalls=%0d stopped=%0d stopped_max=%0d slide_max=%0d refill_max=%0d failures=%0d %s",
              test_name, seed, events_accepted, scoreboard.records, scoreboard.mismatches,
-             scoreboard.max_latency, input_stalls, failures, failures == 0 ? "PASS" : "FAIL");
+             scoreboard.max_latency, input_stalls, scoreboard.count_stopped(),
+             scoreboard.worst_stopped_latency(), scoreboard.worst_slide_time(), fill_remove_max(),
+             failures, failures == 0 ? "PASS" : "FAIL");
     if (failures != 0) $fatal(1, "test %s failed", test_name);
     $finish;
   endfunction
@@ -929,6 +939,7 @@ module tb_top;
     sdw_model_set_sliding(1);
     random_state ^= 64'(seed) * 64'hD1B5_4A32_D192_ED03;
     scoreboard  = new(seed);
+    scoreboard.check_slides = SlideProbe;
     directed    = new();
     if (!$value$plusargs("trace_io=%d", trace_until)) trace_until = 0;
     // Diagnostic runs only: follows the data past a failing checker, and

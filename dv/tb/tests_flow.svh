@@ -128,12 +128,12 @@ task automatic flow_snapshots(int books[$], string phase);
 endtask
 
 task automatic flow_summary(string test);
-  $display("INFO %s: %0d records, %0d differ from the model, max latency %0d cycles over events that slide no anchor, %0d over %0d cycles, %0d cycles with s_axis_tready low and a beat offered, %0d slides over %0d cycles",
+  $display("INFO %s: %0d records, %0d differ from the model, max latency %0d cycles over events of books not stopped, %0d over %0d cycles, %0d cycles with s_axis_tready low and a beat offered, %0d slides over %0d cycles",
            test, scoreboard.records, scoreboard.mismatches, scoreboard.max_latency, scoreboard.late_count,
            LatencyLimit, input_stalls, scoreboard.slide_over, SlideLimit);
   if (scoreboard.outstanding() != 0) fail($sformatf("%0d records never came", scoreboard.outstanding()));
   if (scoreboard.late_count != 0)
-    fail($sformatf("%0d records of events that slide no anchor came later than %0d cycles",
+    fail($sformatf("%0d records of events of books not stopped came later than %0d cycles",
                    scoreboard.late_count, LatencyLimit));
 endtask
 
@@ -280,11 +280,12 @@ task automatic test_slide_dr5();
 endtask
 
 // -----------------------------------------------------------------------------
-// Many held writes during a long spill
+// Many books stopped during a long spill
 // -----------------------------------------------------------------------------
 // Book 15 spills 120 levels from the far end of its ask window. Right behind
 // its trigger, books 0 to 11 each add a best level 450 ticks better than their
-// touch, before their window, and each spills 2 far levels of its own.
+// touch, before their window, and each spills 2 far levels of its own, which
+// stops that book too while the other books pass.
 localparam int HeldBooks = 12;
 localparam int LongBook  = 15;
 
@@ -313,7 +314,7 @@ task automatic test_held_many();
   flow_list(books, 0, HeldBooks);
   books.push_back(LongBook);
   flow_ordinary(books, 400, 8);
-  window_phase(test, "long spill, 12 held best levels, then ordinary traffic");
+  window_phase(test, "long spill, 12 more books sliding, then ordinary traffic");
 
   flow_list(all_books, 0, NumBooks);
   flow_snapshots(all_books, "every book");

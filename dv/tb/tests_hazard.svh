@@ -1,5 +1,5 @@
 // =============================================================================
-// tests_hazard.svh : store hazards of events during a slide
+// tests_hazard.svh : events of a book that meet its own slide
 // =============================================================================
 
 localparam int     HazardFiller     = 15;
@@ -90,15 +90,15 @@ task automatic hazard_phase(string test, string phase, int kind = PhaseCheck);
   wait (!phase_pending);
 endtask
 
-// Data-path tests check records, registers and snapshots. A record parked
-// behind a deferred change has no latency bound, and the scoreboard cannot
-// tell those records apart, so latency is printed but not checked.
+// Data-path tests check records, registers and snapshots. Events stopped by
+// their own book's slide are printed apart, and every other record is held
+// to the latency limit. The events behind a long slide can fill the wait
+// buffer and hold off the input, so held-off cycles are counted, not failed.
 task automatic hazard_begin(string test);
   longint none[$];
   flow_begin();
-  check_stalls             = 1'b0;
-  scoreboard.check_latency = 1'b0;
-  hazard_filler_count      = 0;
+  check_stalls        = 1'b0;
+  hazard_filler_count = 0;
   flow_build_side(HazardFiller, 0, 3, none);
   flow_build_side(HazardFiller, 1, 3, none);
   restart(SourceDirected, 0, 0, 0);
@@ -120,11 +120,11 @@ function automatic void hazard_fill_store(int levels);
 endfunction
 
 // -----------------------------------------------------------------------------
-// Clear behind a deferred change
+// Clear behind a stopped change
 // -----------------------------------------------------------------------------
-// The change lands 4 or 6 cycles behind the trigger, once the slide is with
-// the move engine, in a word the slide moves and below the ladder. The clear
-// follows 2, 4 or 6 cycles after it, and the book is built again at once.
+// The change comes 4 or 6 cycles behind the trigger, in a word the slide moves
+// and below the ladder, so it waits for the slide. The clear follows 2, 4 or 6
+// cycles after it and waits behind it, and the book is built again at once.
 function automatic void clear_defer_round(int book, int side, int spacing, int gap, int variant);
   longint a = flow_anchor(book, side);
 
@@ -166,11 +166,12 @@ task automatic test_clear_behind_defer();
 endtask
 
 // -----------------------------------------------------------------------------
-// Errors found when a deferred change is applied
+// Errors of changes that wait for a slide
 // -----------------------------------------------------------------------------
 // Wrap rounds add to, or resize an order of, a moved level that holds
 // 0xFFFF_FF17 or more. Full-store rounds start with the overflow store holding
-// 216 levels, so the 40-level spill fills it and the new level finds no entry.
+// 216 levels, so the 40-level spill fills it and the new level, which lies
+// beyond the new window, finds no entry. The tail behind each error is dropped.
 function automatic void wrap_round(int book, int side, int spacing, bit by_modify);
   longint key = hazard_spill_key(book, side, 3);
 
@@ -214,23 +215,23 @@ task automatic test_defer_errors();
   hazard_phase(test, "full-store books cleared");
   $display("INFO %s: ERR_OVF_FULL %0d, stale 0x%04h", test, sdw_model_err_count(ErrOvfFull), model_stale_bits());
   if (sdw_model_err_count(ErrQtyOvf) < 8 || sdw_model_err_count(ErrOvfFull) < 6)
-    fail("the deferred changes did not raise the intended errors");
+    fail("the stopped changes did not raise the intended errors");
   hazard_end(test);
 endtask
 
 // -----------------------------------------------------------------------------
-// Held level pushed out of the ladder
+// Waiting level pushed out of the ladder
 // -----------------------------------------------------------------------------
 // A spill of 90 levels keeps the first slide running for some 300 cycles. The
-// add at a - 100 lies in [a - 640, a) and is held. In late rounds an add at
-// a - 1,500 makes a second slide wait behind the first, and 150 filler slots
-// let the first slide end before 34 adds between a - 640 and the held price
-// push it out of the ladder. Early rounds add those levels at once, between
-// the touch and the held price. The held level is then changed below the
-// ladder.
+// add at a - 100 lies in [a - 640, a) and waits for it. In late rounds an add
+// at a - 1,500 waits as well and starts a second slide once it applies, and
+// 150 filler slots let the first slide end before 34 adds between a - 640 and
+// the waiting price push that level out of the ladder. Early rounds add those
+// levels at once, between the touch and the waiting price. The level is then
+// changed below the ladder.
 function automatic void held_drop_round(int book, int side, int variant, bit late);
   longint a = flow_anchor(book, side);
-  longint held = a - 100;
+  longint waiting = a - 100;
   longint offsets[$];
   longint none[$];
 
@@ -240,7 +241,7 @@ function automatic void held_drop_round(int book, int side, int variant, bit lat
   hazard_filler(4);
 
   hazard_trigger(book, side);
-  key_add(book, side, 201, held, 7);
+  key_add(book, side, 201, waiting, 7);
   if (late) begin
     key_add(book, side, 204, a - 1500, 9);
     hazard_filler(150);
@@ -248,12 +249,12 @@ function automatic void held_drop_round(int book, int side, int variant, bit lat
   for (int i = 0; i < LadderDepth; i++) key_add(book, side, 210 + i, (late ? a - 600 : a - 250) + i, 3);
 
   case (variant)
-    0:       key_modify(book, side, 201, held, 19);
-    1:       key_add(book, side, 202, held, 4);
+    0:       key_modify(book, side, 201, waiting, 19);
+    1:       key_add(book, side, 202, waiting, 4);
     2:       key_delete(book, side, 201);
     default: key_modify(book, side, 201, a + HazardNewLevel, 9);
   endcase
-  key_add(book, side, 203, held, 5);
+  key_add(book, side, 203, waiting, 5);
 
   // Bring the level back to the top, so records show it
   for (int i = 0; i < LadderDepth; i++) key_delete(book, side, 210 + i);
@@ -285,11 +286,11 @@ endtask
 // -----------------------------------------------------------------------------
 // The overflow store is full before every round, so each level that needs an
 // entry is lost whatever the timing. Book x slides 4,968 ticks better and
-// moves its 5 levels out (lost), then holds a level at a - 968 that the slide
-// leaves beyond the window, so its insert is lost too. Book y slides 268
-// ticks better with nothing to spill and creates a level at b + 3,982, which
-// the slide hands to the overflow store (deferred, lost). Book y starts 0 to
-// 40 cycles after book x, so the two losses meet in some round.
+// loses the 5 levels it moves out, so its next event carries ERR_OVF_FULL and
+// the one after is dropped too. Book y slides 268 ticks better with nothing to
+// spill and then creates a level at b + 3,982, beyond its new window, which
+// is lost on its own record. Book y starts 0 to 40 cycles after book x, so the
+// two losses meet in some round.
 function automatic void double_loss_round(int x, int y, int offset);
   longint a = flow_anchor(x, 1);
   longint b = flow_anchor(y, 1);
@@ -408,13 +409,13 @@ task automatic test_slide_refill();
 endtask
 
 // -----------------------------------------------------------------------------
-// Level created better than the window while a slide waits
+// Level created better than the old window during a slide
 // -----------------------------------------------------------------------------
 // E1 adds 4,968 ticks better than the anchor, so every word of the window
-// leaves and the slide moves 5 levels. E2 adds behind the touch, which keeps
-// the slide from planning for a few cycles, and E3 adds between a - 1,168 and
-// a - 68, better than the old window and deeper than the new one, 0 to 2
-// slots behind E2. Deleting E1's order then makes E3's level the touch.
+// leaves and the slide moves 5 levels. E2 adds behind the touch, and E3 adds
+// between a - 1,168 and a - 68, 0 to 2 slots behind E2. Both wait for the
+// slide, and E3's key, better than the old window, lies deeper than the new
+// one. Deleting E1's order then makes E3's level the touch.
 function automatic void defer_better_round(int book, longint offset, int spacing);
   longint a = flow_anchor(book, 1);
   longint x_offsets[$] = '{1032, 2032};

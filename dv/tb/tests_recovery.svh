@@ -62,6 +62,7 @@
   longint       fill_status_faults;
   longint       fill_empty_below;
   longint       fill_clear_races;
+  longint       fill_uncommitted;
   ladder_status_t [NumBookSides-1:0] fill_status_q;
   bit           fill_enable = 1'b1;
 
@@ -143,10 +144,10 @@
       endcase
     end
 
-    entry.levels[0] = sdw_model_level_count(book, 0);
-    entry.levels[1] = sdw_model_level_count(book, 1);
+    entry.levels[0] = sdw_model_record_levels(0);
+    entry.levels[1] = sdw_model_record_levels(1);
     entry.clear     = ev.event_type[2:0] == EvClear;
-    entry.stale     = sdw_model_stale(book) != 0;
+    entry.stale     = beat0[11];
     entry.kind      = rejected ? FillOther : kind;
     entry.side      = int'(beat0[6]);
     entry.index     = events_accepted;
@@ -183,6 +184,7 @@
       // Event and clear passes in book order
       if (result.valid && (result.kind == LadEvent || result.kind == LadClear)) begin
         fill_passes++;
+        fill_uncommitted += !result.committed;
         if (fill_pending[result.book].size() == 0) begin
           fill_unmatched++;
           if (fill_unmatched <= CaseReportLimit)
@@ -245,15 +247,20 @@
     end
   end
 
+  function automatic int fill_remove_max();
+    return fill_max[FillRemove];
+  endfunction
+
   function automatic void fill_report();
     longint now = cycle;
     for (int bs = 0; bs < NumBookSides; bs++)
       for (int i = fill_waits[bs].size() - 1; i >= 0; i--) fill_close(bs, i, now);
     for (int kind = 0; kind < FillKinds; kind++)
-      $display("INFO refill: %-22s %0d events, %0d left a visible deficit, max %0d cycles to refill",
-               fill_kind_name(kind), fill_events[kind], fill_deficits[kind], fill_max[kind]);
-    $display("INFO refill: %0d ladder passes matched, %0d unmatched, %0d status faults, %0d side-cycles with an empty ladder above levels",
-             fill_passes, fill_unmatched, fill_status_faults, fill_empty_below);
+      $display("INFO refill: %-22s %0d events, %0d left a visible deficit, max %0d cycles to refill%s",
+               fill_kind_name(kind), fill_events[kind], fill_deficits[kind], fill_max[kind],
+               kind == FillRemove ? $sformatf(" (limit %0d)", FillLimit) : "");
+    $display("INFO refill: %0d ladder passes matched, %0d unmatched, %0d not committed, %0d status faults, %0d side-cycles with an empty ladder above levels",
+             fill_passes, fill_unmatched, fill_uncommitted, fill_status_faults, fill_empty_below);
   endfunction
 
   // ---------------------------------------------------------------------------

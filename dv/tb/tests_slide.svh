@@ -43,17 +43,16 @@ task automatic slide_test_end();
   logic [ApbDataW-1:0] level;
   logic [ApbDataW-1:0] slides;
   bit                  error;
-  int unsigned         model_level;
+  logic [ApbDataW-1:0] expected_level;
 
-  scoreboard.slide_summary();
   apb_read(12'h028, level, error);
   apb_read(12'h090, slides, error);
-  model_level = sdw_model_counter('h028);
-  $display("INFO registers: OVF_LEVEL occupancy %0d high water %0d (model %0d, %0d), CNT_SLIDE %0d (model %0d)",
-           level[8:0], level[24:16], model_level & 'h1FF, (model_level >> 16) & 'h1FF, slides,
+  expected_level = expected_ovf_level();
+  $display("INFO registers: OVF_LEVEL occupancy %0d high water %0d (expected %0d, %0d), CNT_SLIDE %0d (model %0d)",
+           level[8:0], level[24:16], expected_level[8:0], expected_level[24:16], slides,
            sdw_model_counter('h090));
-  if (level !== model_level || slides !== sdw_model_counter('h090))
-    fail("OVF_LEVEL or CNT_SLIDE differs from the model");
+  if (level !== expected_level || slides !== sdw_model_counter('h090))
+    fail("OVF_LEVEL or CNT_SLIDE differs from the expected value");
   $display("INFO moves: %0d model slides, %0d moved 1 to %0d levels, %0d moved more, %0d touch jumps of %0d ticks worse, %0d better",
            scoreboard.model_slides, scoreboard.model_small_moves, SlideSmallMoves,
            scoreboard.model_large_moves, scoreboard.jumps_worse, JumpTicks,
@@ -87,8 +86,8 @@ bit     ovf_watch = 1'b0;
 bit     ovf_paused = 1'b0;
 longint ovf_seen = 0;
 
-// Input stops at once when the model raises ERR_OVF_FULL, so the registers can
-// be read with nothing in flight
+// Input stops at once when the model loses a level, so the registers can be
+// read with nothing in flight
 always @(posedge clk) begin
   if (ovf_watch && !ovf_paused && scoreboard.ovf_full_events > ovf_seen) begin
     ovf_paused   = 1'b1;
@@ -103,20 +102,23 @@ task automatic check_ovf_round();
   logic [ApbDataW-1:0] level;
   bit                  error;
   int                  book = scoreboard.ovf_full_book;
-  string               cause = scoreboard.ovf_full_slid ? "a slide spill" : "a new level";
+  bit                  spill = scoreboard.ovf_full_slid;
 
   apb_read(RegStale, stale, error);
   apb_read(RegErrStatus, status, error);
   apb_read(12'h028, level, error);
 
-  $display("INFO ovf_fill: ERR_OVF_FULL by book %0d at event %0d, by %s, STALE 0x%04h, OVF_LEVEL %0d/%0d, model %0d/%0d",
-           book, scoreboard.ovf_full_index, cause,
-           stale[15:0], level[8:0], level[24:16], sdw_model_ovf_occupancy(),
-           sdw_model_ovf_high_water());
+  $display("INFO ovf_fill: level lost by book %0d at event %0d, by %s, STALE 0x%04h, ERR_STATUS 0x%03h, OVF_LEVEL %0d/%0d, expected %0d/%0d",
+           book, scoreboard.ovf_full_index, spill ? "a slide spill" : "a new level", stale[15:0],
+           status[11:0], level[8:0], level[24:16], sdw_model_ovf_occupancy(), scoreboard.ovf_high);
   if (model_stale_bits() != ApbDataW'(1) << book)
     fail($sformatf("model shows stale books 0x%04h, only book %0d expected", model_stale_bits(), book));
-  if (!status[ErrOvfFull]) fail("ERR_OVF_FULL not set after the store filled");
-  if (sdw_model_ovf_high_water() != OvfEntries) fail("model high water is not the store size");
+
+  // A new level that finds no entry raises the error on its own record, when
+  // the records already count every entry. A spill loss raises it with the
+  // book's next record, which comes after this check.
+  if (!spill && !status[ErrOvfFull]) fail("ERR_OVF_FULL not set after the store filled");
+  if (!spill && scoreboard.ovf_high != OvfEntries) fail("high water is not the store size");
   check_registers_against_model();
 endtask
 
@@ -378,9 +380,9 @@ function automatic void case_price_limit(int book, int side, int touch_price, in
   sc_delete(book, 0);
 endfunction
 
-// The directed slide tests drive one book at a time, so a slide that holds
-// that book fills the hold buffer and may hold off the input, as the
-// specification allows. Held-off cycles are counted, not failed.
+// The directed slide tests drive one book at a time, so the events behind a
+// slide that stops that book can fill the wait buffer and hold off the input,
+// as the specification allows. Held-off cycles are counted, not failed.
 task automatic test_slide_corners();
   slide_test_begin();
   check_stalls = 1'b0;

@@ -80,16 +80,16 @@ task automatic window_phase(string test, string phase);
   logic [ApbDataW-1:0] level;
   logic [ApbDataW-1:0] slides;
   bit                  error;
-  int unsigned         model_level;
+  logic [ApbDataW-1:0] expected_level;
 
   last_progress_cycle = cycle;
   wait_drained();
   apb_read(12'h028, level, error);
   apb_read(12'h090, slides, error);
-  model_level = sdw_model_counter('h028);
-  $display("INFO %s: %s, OVF_LEVEL %0d/%0d (model %0d/%0d), CNT_SLIDE %0d (model %0d), STALE 0x%04h",
-           test, phase, level[8:0], level[24:16], model_level & 'h1FF, (model_level >> 16) & 'h1FF,
-           slides, sdw_model_counter('h090), model_stale_bits());
+  expected_level = expected_ovf_level();
+  $display("INFO %s: %s, OVF_LEVEL %0d/%0d (expected %0d/%0d), CNT_SLIDE %0d (model %0d), STALE 0x%04h",
+           test, phase, level[8:0], level[24:16], expected_level[8:0], expected_level[24:16], slides,
+           sdw_model_counter('h090), model_stale_bits());
   check_registers_against_model();
 endtask
 
