@@ -631,8 +631,9 @@ after the slides of every earlier event of the book. The event's own slide is
 counted at the book's next record, and a clear sets the count to 0 at its
 record. Each time an event record is queued, the high water becomes the
 larger of its value and the sum of the 16 counts. An entry that an event
-takes and its own slide frees again therefore counts, and entries of a slide
-whose book is cleared before its next record do not.
+takes and its own slide frees again therefore counts until the book's next
+record, and entries of a slide whose book is cleared before its next record
+never count. The high water can exceed the 256 entries of the store.
 
 Reset and Initialization
 ========================

@@ -553,7 +553,7 @@ package sdw_tb_pkg;
         stopped_total += stopped_count[b];
         stalls        += stall_cycles[b];
         if (stopped_max[b] > stopped_worst) stopped_worst = stopped_max[b];
-        if (book_events[b] == 0 && stall_cycles[b] == 0) continue;
+        if (book_events[b] == 0 && stopped_count[b] == 0 && stall_cycles[b] == 0) continue;
         $display("INFO latency: %4d %7d %4d %7d %8d %6.1f %5d %9d", b, book_events[b], book_max[b],
                  book_late[b], stopped_count[b],
                  stopped_count[b] != 0 ? real'(stopped_sum[b]) / real'(stopped_count[b]) : 0.0,

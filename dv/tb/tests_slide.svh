@@ -48,9 +48,9 @@ task automatic slide_test_end();
   apb_read(12'h028, level, error);
   apb_read(12'h090, slides, error);
   expected_level = expected_ovf_level();
-  $display("INFO registers: OVF_LEVEL occupancy %0d high water %0d (expected %0d, %0d), CNT_SLIDE %0d (model %0d)",
-           level[8:0], level[24:16], expected_level[8:0], expected_level[24:16], slides,
-           sdw_model_counter('h090));
+  $display("INFO registers: OVF_LEVEL occupancy %0d high water %0d (expected %0d, %0d, model in acceptance order %0d), CNT_SLIDE %0d (model %0d)",
+           level[8:0], level[24:16], expected_level[8:0], expected_level[24:16],
+           sdw_model_ovf_high_water(), slides, sdw_model_counter('h090));
   if (level !== expected_level || slides !== sdw_model_counter('h090))
     fail("OVF_LEVEL or CNT_SLIDE differs from the expected value");
   $display("INFO moves: %0d model slides, %0d moved 1 to %0d levels, %0d moved more, %0d touch jumps of %0d ticks worse, %0d better",
@@ -103,13 +103,14 @@ task automatic check_ovf_round();
   bit                  error;
   int                  book = scoreboard.ovf_full_book;
   bit                  spill = scoreboard.ovf_full_slid;
+  string               cause = spill ? "a slide spill" : "a new level";
 
   apb_read(RegStale, stale, error);
   apb_read(RegErrStatus, status, error);
   apb_read(12'h028, level, error);
 
   $display("INFO ovf_fill: level lost by book %0d at event %0d, by %s, STALE 0x%04h, ERR_STATUS 0x%03h, OVF_LEVEL %0d/%0d, expected %0d/%0d",
-           book, scoreboard.ovf_full_index, spill ? "a slide spill" : "a new level", stale[15:0],
+           book, scoreboard.ovf_full_index, cause, stale[15:0],
            status[11:0], level[8:0], level[24:16], sdw_model_ovf_occupancy(), scoreboard.ovf_high);
   if (model_stale_bits() != ApbDataW'(1) << book)
     fail($sformatf("model shows stale books 0x%04h, only book %0d expected", model_stale_bits(), book));
