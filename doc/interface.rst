@@ -273,8 +273,7 @@ This event is applied, so ``rejected`` is 0.
 The order-table checks apply in this order: unknown order ID or duplicate add,
 then zero quantity, then a full stash. An add or modify that passes them and
 is then dropped by the window check (section 5.6) still leaves its entry in the
-table. Its book is stale by then, so the entry shows only in the table's
-occupancy until the book is cleared.
+table. Its book is stale by then, so the entry counts as free.
 
 The table is two halves of 8,192 sets of four ways, plus a 16-entry stash.
 Each order may live in one set of each half or in the stash. The candidate set
@@ -287,13 +286,20 @@ positions)::
    m       = x ^ (x << 23) ^ (x >> 17)              (64-bit shifts)
    h1      = fold(m) ^ {b[0], b[1], b[2], b[3], 9'b0} ^ 13'h1A5B
 
-A way or stash entry is live when it is valid and its epoch equals its book's
-current epoch (section 5.5). An add is placed in the candidate set with fewer
-live ways, in half 0 on a tie, in its lowest-numbered free way. When both
-candidate sets are full it goes to the lowest-numbered free stash entry. When
-the stash is also full the add is dropped, the book becomes stale and the
-sticky ERR_STASH_FULL is set. An order keeps its place until it is deleted,
-fully executed or its book is cleared, including across modifies.
+A way or stash entry is live when it is valid, its epoch equals its book's
+current epoch (section 5.5) and its book is not stale. The entries of a stale
+book are therefore free for other books, as those of an old epoch are. A book
+made stale by ingress or by the order table counts as stale for every event
+accepted after the one that raised the error. A book made stale by the level
+pipeline (ERR_OVF_FULL, ERR_QTY_OVF) counts as stale from a cycle that depends
+on timing, so an add of another book accepted after the cause but before the
+book's STALE bit is set may still see its entries as live. A test that fills
+the table does not raise those errors at the same time. An add is placed in the
+candidate set with fewer live ways, in half 0 on a tie, in its lowest-numbered
+free way. When both candidate sets are full it goes to the lowest-numbered free
+stash entry. When the stash is also full the add is dropped, the book becomes
+stale and the sticky ERR_STASH_FULL is set. An order keeps its place until it
+is deleted, fully executed or its book is cleared, including across modifies.
 
 Level Changes
 -------------
@@ -606,8 +612,8 @@ Offset    Name             Type  Description
 ========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value
-seen since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops being live when its order leaves
-or its book is cleared. An ERR_STATUS bit and its counter are updated
+seen since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops being live when its order leaves,
+its book becomes stale or its book is cleared. An ERR_STATUS bit and its counter are updated
 when the record of the event that raised the error is queued. ``irq`` is high while IRQ_STATUS is not
 0. When a W1C write and a new error of the same bit meet in one cycle, the bit
 stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter

@@ -378,9 +378,12 @@ static void order_hash(int book, uint64_t id, unsigned *set0, unsigned *set1)
   *set1 = fold_id(mixed) ^ (reversed << 9) ^ 0x1A5B;
 }
 
+/* Ways of a stale book are free, as those of an old epoch are */
 static int way_live(const model_t *model, const way_t *way)
 {
-  return way->valid && way->epoch == model->books[way->book].epoch;
+  const book_state_t *owner = &model->books[way->book];
+
+  return way->valid && way->epoch == owner->epoch && !owner->stale;
 }
 
 /* Returns the place code for a new order, or -1 when sets and stash are full */
@@ -979,7 +982,9 @@ static int model_audit(const model_t *model)
     int                 side;
     int                 index;
 
-    if (live_ways[book] != state->orders.size)
+    if (state->stale && live_ways[book] != 0)
+      faults = audit_fault(faults, "live ways of a stale book", book, live_ways[book]);
+    else if (!state->stale && live_ways[book] != state->orders.size)
       faults = audit_fault(faults, "live ways differ from order map", book, live_ways[book]);
 
     for (side = 0; side < NUM_SIDES; side++) {
@@ -1023,7 +1028,7 @@ static int model_audit(const model_t *model)
       if (!order->used)
         continue;
       entry = place_way((model_t *)model, order->place);
-      if (!way_live(model, entry) || entry->book != book || entry->id != order->id)
+      if (!state->stale && (!way_live(model, entry) || entry->book != book || entry->id != order->id))
         faults = audit_fault(faults, "order not at its place", book, (long long)order->id);
       position = level_search(&state->levels[order->side], price_key(order->side, order->price));
       if (position < 0 && state->stale)
@@ -1036,7 +1041,7 @@ static int model_audit(const model_t *model)
       counts[order->side][position]++;
     }
 
-    /* A stale book keeps what its last error left, so only the table is checked */
+    /* A stale book keeps what its last error left and holds no live way */
     for (side = 0; side < NUM_SIDES; side++) {
       const level_list_t *list = &state->levels[side];
 
@@ -1194,7 +1199,8 @@ int sdw_model_live_orders(void)
   int            book;
 
   for (book = 0; book < NUM_BOOKS; book++)
-    total += model->books[book].orders.size;
+    if (!model->books[book].stale)
+      total += model->books[book].orders.size;
   return total;
 }
 

@@ -562,9 +562,12 @@ static void test_stash(void)
   /* Book 1 takes two ways in each set, so book 9 fills after 4 set adds and 16 stash adds */
   sdw_model_reset();
   add_run(1, base ^ cross, 0, 3, 700, 0, 0, -1);
-  add_run(9, base, 0, 20, 500, 0, 0, 20);
-  check(sdw_model_err_count(7) == 1, "stash full count", "ERR_STASH_FULL should count 1");
+  add_run(9, base, 0, 19, 500, 0, 0, -1);
   check(sdw_model_counter(0x02C) == 0x00100010u, "STASH_LEVEL full", "STASH_LEVEL should be 0x00100010");
+  add_run(9, base, 20, 20, 500, 20, 20, 20);
+  check(sdw_model_err_count(7) == 1, "stash full count", "ERR_STASH_FULL should count 1");
+  check(sdw_model_counter(0x02C) == 0x00100000u, "STASH_LEVEL of stale book",
+        "entries of stale book 9 should be free, STASH_LEVEL 0x00100000");
 
   /* Clearing book 9 frees its ways but not those of book 1 */
   simple_step("clear 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
@@ -582,15 +585,55 @@ static void test_stash(void)
   simple_step("delete from stash entry 2", DELETE, 9, colliding_id(base, 10), 426, 0, 1, 500, 23, 23);
   add_run(9, base, 25, 26, 500, 427, 23, 26);
 
-  /* Stale book 9 still holds all 16 stash entries. Family W shares only the half-0 set with x0,
+  /* Stale book 9 leaves its 16 stash entries free. Family W shares only the half-0 set with x0,
    * so the tie that placed x0 in half 0 leaves W seven ways where a half-1 tie-break gives eight. */
   sdw_model_hash(10, base, &set0, &set1);
   sdw_model_hash(10, base ^ shift, &other0, &other1);
   check(other0 == set0 && other1 != set1, "family W sets", "family W should share only the half-0 set");
   add_run(10, base, 0, 0, 500, 0, 0, -1);
-  add_run(10, base ^ shift, 0, 7, 500, 1, 1, 7);
+  add_run(10, base ^ shift, 0, 22, 500, 1, 1, -1);
+  check(sdw_model_err_count(7) == 4, "stash reused by book 10", "ERR_STASH_FULL should still count 4");
+  check(sdw_model_counter(0x02C) == 0x00100010u, "STASH_LEVEL of book 10", "STASH_LEVEL should be 0x00100010");
+  simple_step("clear stale 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "clear keeps book 10 entries", "STASH_LEVEL should be 0x00100010");
+  add_run(10, base ^ shift, 23, 23, 500, 24, 24, 23);
   check(sdw_model_err_count(7) == 5, "stash full total", "ERR_STASH_FULL should count 5");
   check(sdw_model_audit() == 0, "audit", "model audit reported faults");
+}
+
+/* A gap frees the book's ways and stash entries for the next event of any book */
+static void test_stale_entries(void)
+{
+  const uint64_t base  = 0x0000123456000000ull;
+  const uint64_t cross = 0x20011000ull;
+
+  sdw_model_reset();
+  add_run(9, base, 0, 23, 500, 0, 0, -1);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "stash of live book 9", "STASH_LEVEL should be 0x00100010");
+  simple_step("gap of book 9", ADD, 9, colliding_id(base, 24), 30, STALE | REJECTED, 1, 500, 24, 24);
+  check(sdw_model_counter(0x02C) == 0x00100000u, "gap frees the stash", "STASH_LEVEL should be 0x00100000");
+  check(sdw_model_live_orders() == 0, "no live order of stale book", "live orders should be 0");
+
+  /* Events of the stale book write nothing */
+  simple_step("stale add", ADD, 9, colliding_id(base, 25), 31, STALE | REJECTED, 1, 500, 24, 24);
+  simple_step("stale delete", DELETE, 9, colliding_id(base, 8), 32, STALE | REJECTED, 1, 500, 24, 24);
+  check(sdw_model_counter(0x02C) == 0x00100000u, "stale events take nothing", "STASH_LEVEL should be 0x00100000");
+
+  /* Book 1 takes the same eight ways and 16 entries, and a clear of book 9 leaves them */
+  add_run(1, base ^ cross, 0, 23, 700, 0, 0, -1);
+  check(sdw_model_err_count(7) == 0, "book 1 fits", "ERR_STASH_FULL should count 0");
+  check(sdw_model_counter(0x02C) == 0x00100010u, "stash of book 1", "STASH_LEVEL should be 0x00100010");
+  simple_step("clear 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "clear 9 keeps book 1", "STASH_LEVEL should be 0x00100010");
+  add_run(1, base ^ cross, 24, 24, 700, 24, 24, 24);
+  check(sdw_model_err_count(7) == 1, "book 1 full", "ERR_STASH_FULL should count 1");
+
+  /* Book 9 comes back after its clear and fills the table again */
+  simple_step("clear 1", CLEAR, 1, 0, 0, 0, 0, 0, 0, 0);
+  add_run(9, base, 0, 24, 500, 100, 0, 24);
+  check(sdw_model_err_count(7) == 2, "book 9 full again", "ERR_STASH_FULL should count 2");
+  check(sdw_model_counter(0x02C) == 0x00100000u, "stash after second fill", "STASH_LEVEL should be 0x00100000");
+  check(sdw_model_audit() == 0, "stale entries audit", "model audit reported faults");
 }
 
 /* -----------------------------------------------------------------------------
@@ -1878,6 +1921,7 @@ int main(void)
   test_table_errors();
   test_window();
   test_stash();
+  test_stale_entries();
   test_counters();
   test_generator();
   test_slide();
