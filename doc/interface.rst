@@ -639,7 +639,8 @@ record. Each time an event record is queued, the high water becomes the
 larger of its value and the sum of the 16 counts. An entry that an event
 takes and its own slide frees again therefore counts until the book's next
 record, and entries of a slide whose book is cleared before its next record
-never count. The high water can exceed the 256 entries of the store.
+never count. The high water can exceed the 256 entries of the store, and the field then
+saturates at 511.
 
 Reset and Initialization
 ========================

@@ -1150,7 +1150,7 @@ unsigned sdw_model_counter(int offset)
   case REG_OVF_LEVEL:
     if (!sliding_on)
       return 0;
-    return (unsigned)model->ovf_used | ((unsigned)model->ovf_high << 16);
+    return (unsigned)model->ovf_used | ((unsigned)(model->ovf_high > 511 ? 511 : model->ovf_high) << 16);
   case REG_CNT_SLIDE:
     return sliding_on ? model->cnt_slide : 0;
   case REG_SNAP_STATUS:

@@ -1006,6 +1006,44 @@ static void test_slide(void)
   check_overflow(0, 1, 1, "transient entry counts at the record");
 }
 
+/* Book 4 keeps its count of 256 at its last record while its slide frees the
+ * store, so book 5 can take all 256 entries again and the sum reaches 512 */
+static void test_high_water_saturation(void)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  int         book;
+  int         level;
+  char        text[128];
+
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+  for (book = 4; book <= 5; book++) {
+    stamp += 0x10001;
+    make_beat(beat, ADD, book, ASK, 1, 10000, 1, 0, stamp);
+    sdw_model_apply(beat, record[0], record[1]);
+    for (level = 0; level < 256; level++) {
+      stamp += 0x10001;
+      make_beat(beat, ADD, book, ASK, 2 + (uint64_t)level, 20000 + level, 1, 1 + (uint32_t)level, stamp);
+      sdw_model_apply(beat, record[0], record[1]);
+    }
+    if (book == 4) {
+      check(sdw_model_ovf_occupancy() == 256, "book 4 fills the store", "overflow occupancy should be 256");
+      stamp += 0x10001;
+      make_beat(beat, DELETE, book, ASK, 1, 0, 0, 257, stamp);
+      sdw_model_apply(beat, record[0], record[1]);
+      check(sdw_model_ovf_occupancy() == 0, "book 4 restores all", "overflow occupancy should be 0");
+    }
+  }
+
+  snprintf(text, sizeof(text), "high water %d, OVF_LEVEL 0x%08x, ERR_STATUS 0x%x", sdw_model_ovf_high_water(),
+           sdw_model_counter(SDW_OVF_LEVEL), sdw_model_err_status());
+  check(sdw_model_err_status() == 0 && sdw_model_ovf_high_water() == 512 &&
+        sdw_model_counter(SDW_OVF_LEVEL) == (256u | (511u << 16)), "high water saturates at 511", text);
+  sdw_model_set_sliding(0);
+  sdw_model_reset();
+}
+
 /* -----------------------------------------------------------------------------
  * Overflow store full
  * -------------------------------------------------------------------------- */
@@ -1925,6 +1963,7 @@ int main(void)
   test_counters();
   test_generator();
   test_slide();
+  test_high_water_saturation();
   test_ovf_full();
   test_spill_loss();
   test_epoch_reuse();

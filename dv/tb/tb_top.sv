@@ -430,7 +430,8 @@ module tb_top;
 
   // Occupancy from the model, high water from the records as they left
   function automatic logic [ApbDataW-1:0] expected_ovf_level();
-    return (sdw_model_counter('h028) & 32'h1FF) | (ApbDataW'(scoreboard.ovf_high) << 16);
+    int high = scoreboard.ovf_high > 511 ? 511 : scoreboard.ovf_high;
+    return (sdw_model_counter('h028) & 32'h1FF) | (ApbDataW'(high) << 16);
   endfunction
 
   function automatic logic [ApbDataW-1:0] model_epochs(int first_book);
