@@ -677,15 +677,20 @@ start write until SNAP_END is queued, and CNT_SNAPSHOT counts once when
 SNAP_END is queued. A start written while the bit is high sets ERR_SNAP_BUSY
 and increments CNT_ERR[11] at the end of the access phase, and the running
 walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every anchor move
-as section 5.8 defines it. OVF_LEVEL gives the levels held in the overflow
-store. Its high water follows the event records rather than the store. Each
-book has a count that changes only at its own records. At an event's record
-the count becomes the number of the book's overflow levels after the event's
-changes and after the slides of the book's earlier events, but before the
-event's own slide, and a clear's record sets it to 0. After each event record
-is queued the high water takes the larger of itself and the sum of the 16
-counts. The sum can exceed 511, because the counts are taken at different
-records, and the field then holds 511.
+as section 5.8 defines it.
+
+The occupancy field of OVF_LEVEL is the number of overflow entries in use. Its
+high water is taken over one count per book, which changes only when an event
+record of that book is queued. At the record of an event, the book's count
+becomes the number of its overflow levels after the event's own changes and
+after the slides of every earlier event of the book. The event's own slide is
+counted at the book's next record, and a clear sets the count to 0 at its
+record. Each time an event record is queued, the high water becomes the
+larger of its value and the sum of the 16 counts. An entry that an event
+takes and its own slide frees again therefore counts until the book's next
+record, and entries of a slide whose book is cleared before its next record
+never count. The high water can exceed the 256 entries of the store, and the
+field then saturates at 511.
 
 Reset and Initialization
 ========================

@@ -110,6 +110,8 @@ typedef struct {
   int          anchored[NUM_SIDES];
   int64_t      anchor[NUM_SIDES];
   int          ovf_levels[NUM_SIDES];
+  int          lost_pending;
+  int          logical_ovf;
 } book_state_t;
 
 typedef struct {
@@ -129,6 +131,11 @@ typedef struct {
   int          stash_high;
   int          ovf_used;
   int          ovf_high;
+  uint32_t     ovf_losses;
+
+  /* Book state of the last event as its record shows it, before its slide */
+  int          record_ovf;
+  int          record_levels[NUM_SIDES];
 
   /* Anchor moves made by the last event, per side */
   int          slid[NUM_SIDES];
@@ -371,9 +378,12 @@ static void order_hash(int book, uint64_t id, unsigned *set0, unsigned *set1)
   *set1 = fold_id(mixed) ^ (reversed << 9) ^ 0x1A5B;
 }
 
+/* Ways of a stale book are free, as those of an old epoch are */
 static int way_live(const model_t *model, const way_t *way)
 {
-  return way->valid && way->epoch == model->books[way->book].epoch;
+  const book_state_t *owner = &model->books[way->book];
+
+  return way->valid && way->epoch == owner->epoch && !owner->stale;
 }
 
 /* Returns the place code for a new order, or -1 when sets and stash are full */
@@ -487,9 +497,10 @@ static void book_clear(model_t *model, int book)
     state->levels[side].size = 0;
     state->anchored[side]    = 0;
   }
-  state->stale = 0;
-  state->armed = 0;
-  state->epoch = (state->epoch + 1) & 15;
+  state->stale        = 0;
+  state->lost_pending = 0;
+  state->armed        = 0;
+  state->epoch        = (state->epoch + 1) & 15;
 }
 
 /* -----------------------------------------------------------------------------
@@ -619,7 +630,7 @@ static int sliding_anchor(model_t *model, book_state_t *state, int side)
 }
 
 static int order_event(model_t *model, const event_in_t *event, int *event_side,
-                       change_t *changes, int *num_changes, int *rejected)
+                       change_t *changes, int *num_changes, int *rejected, int *slide_side)
 {
   book_state_t *state = &model->books[event->book];
   order_t      *order = map_find(&state->orders, event->id);
@@ -633,6 +644,7 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
 
   *num_changes = 0;
   *rejected    = 1;
+  *slide_side  = -1;
 
   /* Table lookup and quantity checks */
   switch (event->type) {
@@ -720,7 +732,7 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
   for (index = 0; index < *num_changes && sliding_on; index++)
     lost |= sliding_change(model, state, &changes[index], &wrap);
   if (sliding_on)
-    lost |= sliding_anchor(model, state, side);
+    *slide_side = side;
 
   for (index = 0; index < *num_changes && !outside && !sliding_on; index++) {
     if (!state->anchored[side]) {
@@ -780,8 +792,10 @@ static int order_event(model_t *model, const event_in_t *event, int *event_side,
     return SDW_ERR_OVER_EXEC;
   if (wrap)
     return SDW_ERR_QTY_OVF;
-  if (lost)
+  if (lost) {
+    model->ovf_losses++;
     return SDW_ERR_OVF_FULL;
+  }
   return 0;
 }
 
@@ -855,7 +869,11 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   int           rejected = 0;
   int           error    = 0;
   int           beats    = 1;
+  int           slide_side = -1;
+  int           logical  = 0;
   int           stash;
+  int           book;
+  int           side;
 
   decode_beat(beat, &event);
   state      = &model->books[event.book];
@@ -871,6 +889,9 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
     model->cnt_clear++;
   } else if (state->stale) {
     rejected = 1;
+    if (state->lost_pending)
+      error = SDW_ERR_OVF_FULL;
+    state->lost_pending = 0;
   } else {
     if (!state->armed) {
       state->armed    = 1;
@@ -881,7 +902,7 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
       error    = SDW_ERR_SEQ_GAP;
     } else {
       state->expected = event.seq + 1;
-      error = order_event(model, &event, &event_side, changes, &num_changes, &rejected);
+      error = order_event(model, &event, &event_side, changes, &num_changes, &rejected, &slide_side);
     }
   }
 
@@ -899,11 +920,27 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   else
     beats = 2;
 
+  /* Overflow levels as the record stands */
+  state->logical_ovf = state->ovf_levels[BID] + state->ovf_levels[ASK];
+  model->record_ovf  = state->logical_ovf;
+  for (side = 0; side < NUM_SIDES; side++)
+    model->record_levels[side] = state->levels[side].size;
+  for (book = 0; book < NUM_BOOKS; book++)
+    logical += model->books[book].logical_ovf;
+  if (logical > model->ovf_high)
+    model->ovf_high = logical;
+
+  /* The slide lands after the record. A level it loses makes the book stale
+     now and is reported on the book's next record. */
+  if (slide_side >= 0 && sliding_anchor(model, state, slide_side)) {
+    state->stale        = 1;
+    state->lost_pending = 1;
+    model->ovf_losses++;
+  }
+
   stash = stash_live(model);
   if (stash > model->stash_high)
     model->stash_high = stash;
-  if (model->ovf_used > model->ovf_high)
-    model->ovf_high = model->ovf_used;
   return beats;
 }
 
@@ -945,7 +982,9 @@ static int model_audit(const model_t *model)
     int                 side;
     int                 index;
 
-    if (live_ways[book] != state->orders.size)
+    if (state->stale && live_ways[book] != 0)
+      faults = audit_fault(faults, "live ways of a stale book", book, live_ways[book]);
+    else if (!state->stale && live_ways[book] != state->orders.size)
       faults = audit_fault(faults, "live ways differ from order map", book, live_ways[book]);
 
     for (side = 0; side < NUM_SIDES; side++) {
@@ -989,7 +1028,7 @@ static int model_audit(const model_t *model)
       if (!order->used)
         continue;
       entry = place_way((model_t *)model, order->place);
-      if (!way_live(model, entry) || entry->book != book || entry->id != order->id)
+      if (!state->stale && (!way_live(model, entry) || entry->book != book || entry->id != order->id))
         faults = audit_fault(faults, "order not at its place", book, (long long)order->id);
       position = level_search(&state->levels[order->side], price_key(order->side, order->price));
       if (position < 0 && state->stale)
@@ -1002,7 +1041,7 @@ static int model_audit(const model_t *model)
       counts[order->side][position]++;
     }
 
-    /* A stale book keeps what its last error left, so only the table is checked */
+    /* A stale book keeps what its last error left and holds no live way */
     for (side = 0; side < NUM_SIDES; side++) {
       const level_list_t *list = &state->levels[side];
 
@@ -1111,7 +1150,7 @@ unsigned sdw_model_counter(int offset)
   case REG_OVF_LEVEL:
     if (!sliding_on)
       return 0;
-    return (unsigned)model->ovf_used | ((unsigned)model->ovf_high << 16);
+    return (unsigned)model->ovf_used | ((unsigned)(model->ovf_high > 511 ? 511 : model->ovf_high) << 16);
   case REG_CNT_SLIDE:
     return sliding_on ? model->cnt_slide : 0;
   case REG_SNAP_STATUS:
@@ -1160,7 +1199,8 @@ int sdw_model_live_orders(void)
   int            book;
 
   for (book = 0; book < NUM_BOOKS; book++)
-    total += model->books[book].orders.size;
+    if (!model->books[book].stale)
+      total += model->books[book].orders.size;
   return total;
 }
 
@@ -1222,6 +1262,16 @@ int sdw_model_ovf_levels(int book, int side)
 unsigned sdw_model_slides(void)
 {
   return model_get()->cnt_slide;
+}
+
+int sdw_model_record_ovf(void)
+{
+  return model_get()->record_ovf;
+}
+
+int sdw_model_record_levels(int side)
+{
+  return model_get()->record_levels[side & 1];
 }
 
 int sdw_model_last_slide(int side, int *levels, long long *from, long long *to)
@@ -2734,12 +2784,12 @@ static void gen_ovf_fill(gen_t *gen, gen_event_t *event)
       gen->phase       = 1;
       gen->fill_book   = gen->focus_book;
       gen->fill_count  = 0;
-      gen->fill_errors = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+      gen->fill_errors = gen->shadow->ovf_losses;
     }
     return;
   }
 
-  if (gen->phase == 1 && gen->shadow->err_count[SDW_ERR_OVF_FULL] != gen->fill_errors) {
+  if (gen->phase == 1 && gen->shadow->ovf_losses != gen->fill_errors) {
     gen->phase      = 2;
     gen->counter    = 0;
     gen->fill_book  = (gen->fill_book + 1) % NUM_BOOKS;
@@ -2749,7 +2799,7 @@ static void gen_ovf_fill(gen_t *gen, gen_event_t *event)
     gen_mixed(gen, event);
     if (++gen->counter >= FILL_RESUME) {
       gen->phase       = 1;
-      gen->fill_errors = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+      gen->fill_errors = gen->shadow->ovf_losses;
     }
     return;
   }
@@ -3117,7 +3167,7 @@ static void gen_share_start(gen_t *gen)
 {
   gen->phase         = 1;
   gen->fill_count    = 0;
-  gen->fill_errors   = gen->shadow->err_count[SDW_ERR_OVF_FULL];
+  gen->fill_errors   = gen->shadow->ovf_losses;
   gen->share_side    = (int)gen_below(gen, 2);
   gen->share_tail    = 0;
   gen->share_margin  = gen->share_variant ? 4 + (int)gen_below(gen, 16) : 0;
@@ -3154,7 +3204,7 @@ static void gen_ovf_book(gen_t *gen, gen_event_t *event)
     return;
   }
 
-  if (gen->phase == 1 && gen->shadow->err_count[SDW_ERR_OVF_FULL] != gen->fill_errors)
+  if (gen->phase == 1 && gen->shadow->ovf_losses != gen->fill_errors)
     gen->phase = 2;
 
   if (gen_below(gen, 2)) {

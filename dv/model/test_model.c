@@ -562,9 +562,12 @@ static void test_stash(void)
   /* Book 1 takes two ways in each set, so book 9 fills after 4 set adds and 16 stash adds */
   sdw_model_reset();
   add_run(1, base ^ cross, 0, 3, 700, 0, 0, -1);
-  add_run(9, base, 0, 20, 500, 0, 0, 20);
-  check(sdw_model_err_count(7) == 1, "stash full count", "ERR_STASH_FULL should count 1");
+  add_run(9, base, 0, 19, 500, 0, 0, -1);
   check(sdw_model_counter(0x02C) == 0x00100010u, "STASH_LEVEL full", "STASH_LEVEL should be 0x00100010");
+  add_run(9, base, 20, 20, 500, 20, 20, 20);
+  check(sdw_model_err_count(7) == 1, "stash full count", "ERR_STASH_FULL should count 1");
+  check(sdw_model_counter(0x02C) == 0x00100000u, "STASH_LEVEL of stale book",
+        "entries of stale book 9 should be free, STASH_LEVEL 0x00100000");
 
   /* Clearing book 9 frees its ways but not those of book 1 */
   simple_step("clear 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
@@ -582,15 +585,55 @@ static void test_stash(void)
   simple_step("delete from stash entry 2", DELETE, 9, colliding_id(base, 10), 426, 0, 1, 500, 23, 23);
   add_run(9, base, 25, 26, 500, 427, 23, 26);
 
-  /* Stale book 9 still holds all 16 stash entries. Family W shares only the half-0 set with x0,
+  /* Stale book 9 leaves its 16 stash entries free. Family W shares only the half-0 set with x0,
    * so the tie that placed x0 in half 0 leaves W seven ways where a half-1 tie-break gives eight. */
   sdw_model_hash(10, base, &set0, &set1);
   sdw_model_hash(10, base ^ shift, &other0, &other1);
   check(other0 == set0 && other1 != set1, "family W sets", "family W should share only the half-0 set");
   add_run(10, base, 0, 0, 500, 0, 0, -1);
-  add_run(10, base ^ shift, 0, 7, 500, 1, 1, 7);
+  add_run(10, base ^ shift, 0, 22, 500, 1, 1, -1);
+  check(sdw_model_err_count(7) == 4, "stash reused by book 10", "ERR_STASH_FULL should still count 4");
+  check(sdw_model_counter(0x02C) == 0x00100010u, "STASH_LEVEL of book 10", "STASH_LEVEL should be 0x00100010");
+  simple_step("clear stale 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "clear keeps book 10 entries", "STASH_LEVEL should be 0x00100010");
+  add_run(10, base ^ shift, 23, 23, 500, 24, 24, 23);
   check(sdw_model_err_count(7) == 5, "stash full total", "ERR_STASH_FULL should count 5");
   check(sdw_model_audit() == 0, "audit", "model audit reported faults");
+}
+
+/* A gap frees the book's ways and stash entries for the next event of any book */
+static void test_stale_entries(void)
+{
+  const uint64_t base  = 0x0000123456000000ull;
+  const uint64_t cross = 0x20011000ull;
+
+  sdw_model_reset();
+  add_run(9, base, 0, 23, 500, 0, 0, -1);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "stash of live book 9", "STASH_LEVEL should be 0x00100010");
+  simple_step("gap of book 9", ADD, 9, colliding_id(base, 24), 30, STALE | REJECTED, 1, 500, 24, 24);
+  check(sdw_model_counter(0x02C) == 0x00100000u, "gap frees the stash", "STASH_LEVEL should be 0x00100000");
+  check(sdw_model_live_orders() == 0, "no live order of stale book", "live orders should be 0");
+
+  /* Events of the stale book write nothing */
+  simple_step("stale add", ADD, 9, colliding_id(base, 25), 31, STALE | REJECTED, 1, 500, 24, 24);
+  simple_step("stale delete", DELETE, 9, colliding_id(base, 8), 32, STALE | REJECTED, 1, 500, 24, 24);
+  check(sdw_model_counter(0x02C) == 0x00100000u, "stale events take nothing", "STASH_LEVEL should be 0x00100000");
+
+  /* Book 1 takes the same eight ways and 16 entries, and a clear of book 9 leaves them */
+  add_run(1, base ^ cross, 0, 23, 700, 0, 0, -1);
+  check(sdw_model_err_count(7) == 0, "book 1 fits", "ERR_STASH_FULL should count 0");
+  check(sdw_model_counter(0x02C) == 0x00100010u, "stash of book 1", "STASH_LEVEL should be 0x00100010");
+  simple_step("clear 9", CLEAR, 9, 0, 0, 0, 0, 0, 0, 0);
+  check(sdw_model_counter(0x02C) == 0x00100010u, "clear 9 keeps book 1", "STASH_LEVEL should be 0x00100010");
+  add_run(1, base ^ cross, 24, 24, 700, 24, 24, 24);
+  check(sdw_model_err_count(7) == 1, "book 1 full", "ERR_STASH_FULL should count 1");
+
+  /* Book 9 comes back after its clear and fills the table again */
+  simple_step("clear 1", CLEAR, 1, 0, 0, 0, 0, 0, 0, 0);
+  add_run(9, base, 0, 24, 500, 100, 0, 24);
+  check(sdw_model_err_count(7) == 2, "book 9 full again", "ERR_STASH_FULL should count 2");
+  check(sdw_model_counter(0x02C) == 0x00100000u, "stash after second fill", "STASH_LEVEL should be 0x00100000");
+  check(sdw_model_audit() == 0, "stale entries audit", "model audit reported faults");
 }
 
 /* -----------------------------------------------------------------------------
@@ -910,7 +953,8 @@ static void test_slide(void)
   check_overflow(0, 0, 0, "no overflow yet");
   run_steps(slide_steps + 5, 1);
   check_anchor(3, ASK, 512, "anchor after better slide");
-  check_overflow(3, 3, 1, "three levels spilled");
+  check_overflow(3, 0, 1, "three levels spilled after the record");
+  check(sdw_model_record_ovf() == 0, "trigger record before its spill", "the trigger's record should count 0 overflow levels");
   check(sdw_model_ovf_levels(3, ASK) == 3 && sdw_model_level_count(3, ASK) == 6, "spilled levels kept",
         "book 3 ask should hold 6 levels, 3 in overflow");
   check_level(3, ASK, 5, 4735, 3, 1, "deepest level kept");
@@ -918,6 +962,8 @@ static void test_slide(void)
   /* Worse-price slide brings them back */
   run_steps(slide_steps + 6, 1);
   check_overflow(3, 3, 1, "touch inside band, no slide");
+  check(sdw_model_record_ovf() == 3 && sdw_model_record_levels(ASK) == 5, "next record counts the spill",
+        "the next record should count 3 overflow levels of 5 ask levels");
   run_steps(slide_steps + 7, 1);
   check_anchor(3, ASK, 768, "anchor after worse slide");
   check_overflow(0, 3, 2, "three levels restored");
@@ -957,7 +1003,45 @@ static void test_slide(void)
   sdw_model_reset();
   run_steps(transient_steps, 2);
   check_anchor(13, ASK, 4672, "lone order moved beyond the window");
-  check_overflow(0, 0, 1, "transient entry");
+  check_overflow(0, 1, 1, "transient entry counts at the record");
+}
+
+/* Book 4 keeps its count of 256 at its last record while its slide frees the
+ * store, so book 5 can take all 256 entries again and the sum reaches 512 */
+static void test_high_water_saturation(void)
+{
+  svBitVecVal beat[8];
+  svBitVecVal record[2][8];
+  int         book;
+  int         level;
+  char        text[128];
+
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+  for (book = 4; book <= 5; book++) {
+    stamp += 0x10001;
+    make_beat(beat, ADD, book, ASK, 1, 10000, 1, 0, stamp);
+    sdw_model_apply(beat, record[0], record[1]);
+    for (level = 0; level < 256; level++) {
+      stamp += 0x10001;
+      make_beat(beat, ADD, book, ASK, 2 + (uint64_t)level, 20000 + level, 1, 1 + (uint32_t)level, stamp);
+      sdw_model_apply(beat, record[0], record[1]);
+    }
+    if (book == 4) {
+      check(sdw_model_ovf_occupancy() == 256, "book 4 fills the store", "overflow occupancy should be 256");
+      stamp += 0x10001;
+      make_beat(beat, DELETE, book, ASK, 1, 0, 0, 257, stamp);
+      sdw_model_apply(beat, record[0], record[1]);
+      check(sdw_model_ovf_occupancy() == 0, "book 4 restores all", "overflow occupancy should be 0");
+    }
+  }
+
+  snprintf(text, sizeof(text), "high water %d, OVF_LEVEL 0x%08x, ERR_STATUS 0x%x", sdw_model_ovf_high_water(),
+           sdw_model_counter(SDW_OVF_LEVEL), sdw_model_err_status());
+  check(sdw_model_err_status() == 0 && sdw_model_ovf_high_water() == 512 &&
+        sdw_model_counter(SDW_OVF_LEVEL) == (256u | (511u << 16)), "high water saturates at 511", text);
+  sdw_model_set_sliding(0);
+  sdw_model_reset();
 }
 
 /* -----------------------------------------------------------------------------
@@ -973,7 +1057,7 @@ static const step_t fill_book5_steps[] = {
   {"book 5 ask 4735", ADD, 5, ASK, 4, 4735, 3, 3,
    ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4735, 3, 1},
   {"slide finds two entries for three levels", ADD, 5, ASK, 5, 890, 2, 4,
-   ASK, STALE, 0, 0, 0, 1, 890, 2, 1, 0},
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 0},
   {"book 5 stale", ADD, 5, ASK, 6, 1000, 1, 5,
    ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
 };
@@ -1009,16 +1093,12 @@ static const step_t full_steps[] = {
    ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
 };
 
-static void test_ovf_full(void)
+/* Book 4 holds an ask at 1000 and the given number of levels beyond its window */
+static void fill_book4(int entries)
 {
-  step_t    step;
-  int       index;
-  long long anchor;
+  step_t step;
+  int    index;
 
-  sdw_model_set_sliding(1);
-  sdw_model_reset();
-
-  /* Book 4 takes 254 entries */
   memset(&step, 0, sizeof(step));
   step.name       = "book 4 ask 1000";
   step.type       = ADD;
@@ -1033,7 +1113,7 @@ static void test_ovf_full(void)
   step.ask_qty    = 1;
   step.best_count = 1;
   run_step(&step);
-  for (index = 0; index < 254; index++) {
+  for (index = 0; index < entries; index++) {
     step.name   = "book 4 deep add";
     step.id     = 2 + (uint64_t)index;
     step.price  = 5000 + index;
@@ -1044,13 +1124,23 @@ static void test_ovf_full(void)
     step.count0 = 1;
     run_step(&step);
   }
+}
+
+static void test_ovf_full(void)
+{
+  long long anchor;
+
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+
+  fill_book4(254);
   check_overflow(254, 254, 0, "254 entries in use");
 
   /* Slide spills 4735 and 4720, and 4700 is lost */
   run_steps(fill_book5_steps, 5);
-  check_overflow(256, 256, 1, "store full after slide");
-  check(sdw_model_err_count(8) == 1 && sdw_model_stale(5), "slide raises ERR_OVF_FULL",
-        "ERR_OVF_FULL should count 1 and book 5 be stale");
+  check_overflow(256, 254, 1, "store full after slide");
+  check(sdw_model_err_count(8) == 0 && sdw_model_stale(5), "slide loss makes the book stale",
+        "ERR_OVF_FULL should count 0 and book 5 be stale");
   check(sdw_model_level_count(5, ASK) == 4 && sdw_model_ovf_levels(5, ASK) == 2, "book 5 levels",
         "book 5 ask should hold 4 levels, 2 in overflow");
   check_level(5, ASK, 0, 890, 2, 1, "book 5 level 0");
@@ -1059,6 +1149,9 @@ static void test_ovf_full(void)
   check_level(5, ASK, 3, 4735, 3, 1, "book 5 keeps 4735");
   check_anchor(5, ASK, 512, "stale book slid");
   run_steps(fill_book5_steps + 5, 1);
+  check_overflow(256, 256, 1, "next record counts the spill");
+  check(sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100, "next record raises ERR_OVF_FULL",
+        "ERR_OVF_FULL should count 1");
 
   /* Deep add finds no entry, others still work */
   run_steps(full_steps, 2);
@@ -1097,6 +1190,70 @@ static void test_ovf_full(void)
   sdw_model_set_sliding(0);
   check(sdw_model_counter(SDW_OVF_LEVEL) == 0 && sdw_model_counter(SDW_CNT_SLIDE) == 0, "planned registers",
         "OVF_LEVEL and CNT_SLIDE should read 0 with sliding off");
+  sdw_model_reset();
+}
+
+/* -----------------------------------------------------------------------------
+ * Spill loss reported after the trigger
+ * -------------------------------------------------------------------------- */
+static const step_t loss_clear_steps[] = {
+  {"book 5 ask 1000", ADD, 5, ASK, 1, 1000, 5, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 0},
+  {"book 5 ask 4700", ADD, 5, ASK, 2, 4700, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 1, 1},
+  {"book 5 ask 4720", ADD, 5, ASK, 3, 4720, 2, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 2, 1},
+  {"spill loses 4700", ADD, 5, ASK, 4, 890, 2, 3,
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 0},
+  {"clear carries no error of the old book", CLEAR, 5, ASK, 0, 0, 0, 0,
+   ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"book 5 valid again", ADD, 5, ASK, 5, 1000, 3, 9,
+   ASK, 0, 0, 0, 0, 1, 1000, 3, 1, 0},
+};
+
+static const step_t loss_listed_steps[] = {
+  {"book 5 ask 1000", ADD, 5, ASK, 1, 1000, 5, 0,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 0},
+  {"book 5 ask 4700", ADD, 5, ASK, 2, 4700, 1, 1,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 1, 1},
+  {"book 5 ask 4700 again", ADD, 5, ASK, 3, 4700, 2, 2,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4700, 3, 2},
+  {"book 5 ask 4720", ADD, 5, ASK, 4, 4720, 3, 3,
+   ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 3, 1},
+  {"trigger lists the level its spill loses", MODIFY, 5, ASK, 3, 890, 2, 4,
+   ASK, 0, 0, 0, 0, 1, 890, 2, 1, 1, 4700, 1, 1},
+  {"next record raises the error", DELETE, 5, ASK, 1, 0, 0, 5,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
+  {"later records raise nothing", DELETE, 5, ASK, 4, 0, 0, 6,
+   ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
+};
+
+static void test_spill_loss(void)
+{
+  sdw_model_set_sliding(1);
+  sdw_model_reset();
+
+  /* A clear right behind the trigger forgets the loss, and the spilled entry
+     never shows in the high water because no record of the book counts it */
+  fill_book4(255);
+  run_steps(loss_clear_steps, 4);
+  check(sdw_model_stale(5) && sdw_model_err_count(8) == 0, "loss pending", "book 5 should be stale, no error yet");
+  run_steps(loss_clear_steps + 4, 2);
+  check(!sdw_model_stale(5) && sdw_model_err_count(8) == 0 && sdw_model_err_status() == 0, "clear forgets the loss",
+        "book 5 should be valid and ERR_OVF_FULL never raised");
+  check_overflow(255, 255, 1, "clear frees the spilled entry");
+
+  /* The trigger's record is the one it would have without the slide */
+  sdw_model_reset();
+  fill_book4(255);
+  run_steps(loss_listed_steps, 5);
+  check(sdw_model_record_levels(ASK) == 4 && sdw_model_level_count(5, ASK) == 3, "trigger record before the loss",
+        "the trigger's record should see 4 ask levels and the book keep 3");
+  run_steps(loss_listed_steps + 5, 2);
+  check(sdw_model_err_count(8) == 1 && sdw_model_counter(0x00C) == 0x20, "one error for the loss",
+        "ERR_OVF_FULL should count 1 and only book 5 be stale");
+  check(sdw_model_audit() == 0, "spill loss audit", "model audit reported faults");
+  sdw_model_set_sliding(0);
   sdw_model_reset();
 }
 
@@ -1802,10 +1959,13 @@ int main(void)
   test_table_errors();
   test_window();
   test_stash();
+  test_stale_entries();
   test_counters();
   test_generator();
   test_slide();
+  test_high_water_saturation();
   test_ovf_full();
+  test_spill_loss();
   test_epoch_reuse();
   test_consumer_record();
   test_consumer_snapshot();
