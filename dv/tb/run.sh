@@ -50,6 +50,18 @@ declare -A seeds=(
   [double_loss]=38
   [slide_refill]=39
   [defer_better]=40
+  [stop_spill_restore]=41
+  [stop_many_books]=42
+  [stop_walk]=43
+  [stop_clear_gap]=44
+  [stop_ovf_full]=45
+  [stop_stash]=46
+  [stop_port_share]=47
+  [stop_snapshot]=48
+  [stop_fast]=49
+  [stop_sweep]=50
+  [stop_empty_reset]=51
+  [stop_bank_modify]=52
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
@@ -58,6 +70,8 @@ order+=" uc3_limit_move uc3_walk ovf_fill slide_corners slide_drain"
 order+=" empty_ladder window_empty modify_window deep_refill"
 order+=" slide_dr1 slide_dr5 held_many slide_many_sides slide_flow_rate"
 order+=" clear_behind_defer defer_errors held_drop double_loss slide_refill defer_better"
+order+=" stop_spill_restore stop_many_books stop_walk stop_clear_gap stop_ovf_full stop_stash"
+order+=" stop_port_share stop_snapshot stop_fast stop_sweep stop_empty_reset stop_bank_modify"
 tests=${TESTS:-$order}
 
 cd "$root"

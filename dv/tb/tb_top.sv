@@ -919,6 +919,7 @@ module tb_top;
   `include "tests_window.svh"
   `include "tests_flow.svh"
   `include "tests_hazard.svh"
+  `include "tests_stop.svh"
 
   initial begin
     longint events;
@@ -1065,6 +1066,18 @@ module tb_top;
       "double_loss":        test_double_loss();
       "slide_refill":       test_slide_refill();
       "defer_better":       test_defer_better();
+      "stop_spill_restore": test_stop_spill_restore();
+      "stop_many_books":    test_stop_many_books();
+      "stop_walk":          test_stop_walk(events > 0 ? events : 90_000);
+      "stop_clear_gap":     test_stop_clear_gap();
+      "stop_ovf_full":      test_stop_ovf_full();
+      "stop_stash":         test_stop_stash();
+      "stop_port_share":    test_stop_port_share();
+      "stop_snapshot":      test_stop_snapshot();
+      "stop_fast":          test_stop_fast();
+      "stop_sweep":         test_stop_sweep();
+      "stop_empty_reset":   test_stop_empty_reset();
+      "stop_bank_modify":   test_stop_bank_modify();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
