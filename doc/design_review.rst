@@ -444,3 +444,105 @@ findings.
      - Low
      - Such a change is reported like a level lost by a spill.
      - ``defer_errors`` (fails on K32)
+
+Review of Slides That Stop Their Book
+=====================================
+
+The slide path was rebuilt so that a slide that moves levels stops its own
+book after the order table. The book's events wait in a 32-event buffer in
+``sdw_sched`` and apply after the slide, while other books keep passing at the
+full input rate. The held-write buffer, the deferred changes, the parked
+records and the ingress hold of the earlier reviews were removed. The plan was
+reviewed before its RTL was written by working concrete cases through it and
+by recomputing its budgets. The table below lists the findings and the test or
+run that covers each one.
+
+.. list-table:: Findings on slides that stop their book
+   :header-rows: 1
+   :widths: 5 38 7 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR1
+     - At one beat every 2 cycles every start slot carries an input beat, so
+       a beat of the sliding book held at ingress either pushes a later beat
+       of another book past 10 cycles and drops ``s_axis_tready``, or never
+       starts.
+     - High
+     - The book is stopped after the order table. Every event passes ingress
+       and the order table in acceptance order, and the stopped book's
+       events wait in the buffer and apply in cycles that new events leave.
+     - ``stop_walk`` (limit moves and the guard-band walk over 16 books,
+       paced, records of books that are not stopped checked against 10
+       cycles), ``uc3_limit_move``, ``uc3_walk``
+   * - SR2
+     - A clear of a sliding book held at ingress frees its stash entries only
+       after later adds of another book, which then find the stash full where
+       the model finds room.
+     - High
+     - The order table sees every event in acceptance order (SR1).
+     - ``stop_stash``
+   * - SR3
+     - A spill finds the overflow store full after ingress has already moved
+       the book's epoch for a clear behind the trigger, so the cleared book
+       goes stale.
+     - Medium
+     - Every stale or error request carries the epoch of its cause and
+       ingress ignores a request of an old epoch. A waiting event checks its
+       book's stale flag again when it applies.
+     - ``stop_ovf_full`` (clear 1 to 3 slots behind a spill that loses
+       levels)
+   * - SR4
+     - A fifth book triggers a slide while all four engine contexts are
+       busy, and its started events have nowhere to wait.
+     - Medium
+     - The book is marked pending and stopped like a sliding book until a
+       context takes it, with its events in the shared buffer.
+     - ``stop_many_books`` (five 4-level slides triggered within 10 cycles,
+       the fifth slide's time printed)
+   * - SR5
+     - A stream of price-changing modifies uses every read of a bank, so the
+       engine waits past 24 cycles or events wait past 10 cycles.
+     - High
+     - One write per bank per cycle with engine writes first, a small event
+       write buffer that later reads check, and a bounded wait for engine
+       and refill reads. A mix that needs every read of a bank holds one
+       event start.
+     - ``stop_port_share`` (slide time against 24 cycles, held-off cycles
+       counted), ``stop_bank_modify``
+   * - SR6
+     - Two-beat records of other books fill the output, so replayed records
+       find no free output cycle.
+     - Medium
+     - Replayed records use output cycles that direct records leave, as the
+       snapshot walk does, and never delay another book's record.
+     - ``stop_snapshot`` (walks under two-beat records and of a sliding
+       book), every ``stop_`` test (records of books that are not stopped
+       within 10 cycles)
+   * - SR7
+     - The worse-slide check searched all 256 overflow entries in the one
+       cycle the decision has.
+     - Medium
+     - A registered lower bound of the best overflow key per side,
+       precomputed guard-band bounds, changes in flight counted as moving
+       levels, and no refill append that sets the top in the cycle before a
+       pass of its book.
+     - ``stop_fast`` (event 1 or 2 slots behind a slide that moves nothing),
+       ``make synth`` (decision path slack of at least 250 ps)
+   * - SR8
+     - Refills frozen during a slide leave level 32 short for 15 to 21
+       cycles after three executes of the touch end in a worse slide.
+     - Medium
+     - A sliding side refills over the keys that both anchors keep in the
+       window. Only a search that reaches a moving word or the overflow
+       store waits for the slide.
+     - ``stop_sweep`` (level-32 deficit printed against 8 cycles)
+   * - SR9
+     - The memory table of the plan still gave the sizes of the 2,048-key
+       window.
+     - Low
+     - The table gives the 4,096-key level store and leaf bitmap.
+     - Document review

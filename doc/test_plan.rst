@@ -204,11 +204,54 @@ slide_refill        39    Deletes and executes at the full rate on   Refill time
                           sides emptied during their own slide
 defer_better        40    Levels created better than the window      Snapshots, OVF_LEVEL, no
                           right behind a slide's trigger             latency limit
+stop_spill_restore  41    A 4-level spill and a 4-level restore,     Paced, stop checks, slide
+                          levels in one leaf word and in four        budget, snapshots
+                          words, each with 8 events of its book
+                          behind it and other books in every other
+                          slot
+stop_many_books     42    Four books spill 4 levels in neighbouring  Paced, stop checks, slide
+                          slots, then five books slide 4 levels      times printed only, snapshots
+                          within 10 cycles
+stop_walk           43    30,000 events of the jump flow, then       Paced, stop checks, slide
+                          90,000 of the guard-band walk over 16      budget, latency per book
+                          books                                      printed
+stop_clear_gap      44    A clear 1 to 3 slots or 2 to 6 slots       Paced, stop checks, gap and
+                          behind a spill, a gap 1 or 2 slots behind  stale state, snapshots
+                          one, and stopped events that trigger a
+                          second slide
+stop_ovf_full       45    Spills into an overflow store with 2 free  Paced, stop checks, stale and
+                          entries while other books trade, with the  error state, snapshots
+                          book's clear 1 to 3 slots behind in later
+                          rounds
+stop_stash          46    A stash filled to one free entry, a clear  Paced, stop checks, no
+                          of a sliding book, then adds of another    ERR_STASH_FULL, snapshots
+                          book that need the freed entries
+stop_port_share     47    A 4-level restore and a 4-level spill      Stop checks, slide budget,
+                          while 14 books send price-changing         held-off cycles printed
+                          modifies below the ladder in every slot
+                          that the sliding book leaves
+stop_snapshot       48    A walk under two-beat records of 14        Paced, stop checks, walks
+                          books, and a walk of a book that spills 4  equal the model
+                          levels during it
+stop_fast           49    Slides that move nothing, better and       Paced, stop checks, no slide
+                          worse, with the next event of the book 1   moves a level
+                          or 2 slots behind
+stop_sweep          50    Three full executes of the touch at one    Paced, stop checks, slide
+                          book's full rate ending in a 4-level       budget, refill time
+                          restore, 4 books
+stop_empty_reset    51    Sides emptied right behind their slide,    Paced, stop checks, reset
+                          then a reset 5 cycles after a spill's      checks, snapshots
+                          trigger and an access in the first cycle
+                          after it
+stop_bank_modify    52    Price-changing modifies whose levels lie   Stop checks, refill time,
+                          below the ladder in one bank at the full   held-off cycles printed
+                          rate, with a ladder delete every 8 slots
 ==================  ====  =========================================  ==============================
 
 Tests 35 to 40 do not check the latency limit, because a record parked behind
 a deferred change has no latency bound and the scoreboard cannot tell those
-records apart. Every test turns the input stall check off.
+records apart. Every test turns the input stall check off. Tests 41 to 52 use
+the stop checks of section 3.10 in place of the latency limit.
 
 Every test also measures the refill time of section 3.8.
 
@@ -505,6 +548,101 @@ deep_refill     30 window levels 3 keys apart and 30 levels from 4,100 on, or
                 variant. Books 0 to 3 are drained one at a time, books 4 and 5
                 together, and the six cases hold 200 overflow levels
 ==============  ===============================================================
+
+Stopped Books
+-------------
+
+The ``stop_`` tests drive a slide that moves levels while other books send
+one beat every 2 cycles, and they tell the records of a stopped book apart.
+An event is stopped when it is accepted while the model has a slide of its
+book that moves levels and whose pulse has not yet come, or while an earlier
+stopped event of its book has no record yet. Slides and pulses are matched
+per book side by the test's own monitor. The stop checks are given in the
+table below.
+
+======================  =======================================================
+Check                   Pass criterion
+======================  =======================================================
+Records not stopped     Every record of an event that is not stopped and slides
+                        no anchor leaves within 10 cycles of its accept
+Stopped records         Counted and their maximum latency printed, no bound
+Slide budget            A slide of 1 to 4 levels whose trigger was not stopped
+                        pulses within 24 cycles of the trigger's accept, except
+                        in ``stop_many_books``, which prints the times only
+Slide matching          Every model slide has one pulse of its book side, in
+                        order, and no pulse comes without one
+Input                   In a paced test ``s_axis_tready`` stays high while a
+                        beat is offered. Other tests print the held-off cycles
+Phase end               Every register the model predicts, after every phase
+Intent                  The model made the slides each test was written for
+======================  =======================================================
+
+Every slide's time, levels moved and whether its trigger was stopped are
+printed, except in ``stop_walk``, which prints per-book maxima. Each case side
+sets its anchor *A* with its first level at *A* + 340. A spill side holds 12
+ladder levels behind its touch and 4 levels at 3,460 to 3,500 (one leaf word)
+or at 3,460, 3,530, 3,600 and 3,670 (four words), and an add at *A* - 260
+slides it to *A* - 640, whose window ends at 3,455. A restore side holds a
+lone touch at 340, ladder levels from 700 and 4 overflow levels at 4,100 to
+4,150 or 4,100 to 4,310, and deleting the touch slides it to *A* + 320. The
+cases are given in the table below.
+
+==================  ===========================================================
+Test                Cases
+==================  ===========================================================
+stop_spill_restore  Books 0 and 1 spill from one and four words, books 2 and 3
+                    restore into one and four words. Each trigger is followed
+                    by 8 events of its book, one every 4 cycles
+stop_many_books     Books 0 to 3 trigger spills in four neighbouring slots.
+                    Books 4 to 8 then trigger three spills and two restores in
+                    five neighbouring slots, so the fifth finds every engine
+                    context busy. Three events of each book follow
+stop_walk           The jump and guard-band walk flows of ``uc3_limit_move``
+                    and ``uc3_walk``, shorter, with the stop checks
+stop_clear_gap      Books 0 to 5 clear 1, 2 or 3 slots behind their trigger,
+                    back to back or with other books between, and are built
+                    again. Books 6 and 7 skip two sequence numbers 1 or 2 slots
+                    behind it, and must then be the only stale book. Book 8
+                    adds a better touch at -3,300 one slot behind, which spills
+                    2 more levels. Book 9 deletes its bid touch one slot behind
+                    an ask spill, which restores 4 bid levels
+stop_ovf_full       Book 15 holds 254 overflow levels. Book 0 spills while book
+                    15 resizes its overflow levels and other books trade, and
+                    must be the only stale book with one ERR_OVF_FULL. Books 1
+                    to 3 spill into the same store with their clear 1, 2 or 3
+                    slots behind, and no book may be stale afterwards
+stop_stash          Book 0 holds 23 orders on one pair of sets, book 1 holds 8
+                    on its own pair. Book 0 spills, its clear follows one slot
+                    behind, and book 1 adds 3 orders on its pair right after.
+                    No ERR_STASH_FULL may be raised
+stop_port_share     Books 2 to 15 hold 34 ladder levels and 16 lone orders from
+                    600, each moved by 1 key and back by modifies
+stop_snapshot       Book 0 holds 51 levels per side and is walked under 300
+                    two-beat events of other books. Book 1 is walked while it
+                    spills. After each walk the consumer book must equal the
+                    model
+stop_fast           Better slides with no level in the leaving words, followed
+                    by adds at -250, 3,500 or 345, and worse slides with
+                    nothing to restore, followed by adds at 650, 4,200 or 705
+stop_sweep          Touch levels at 340 to 342 fully executed, 40 levels from
+                    700, then four executes at 700 to 703
+stop_empty_reset    Book 0 spills and book 1 restores, each followed by deletes
+                    of every order of the sliding side, then new levels. Book 2
+                    spills, the block is reset with books 3 to 15 trading, and
+                    after the first-cycle access and initialization the same
+                    build and spill run again
+stop_bank_modify    Books 0 to 7 hold 34 ladder levels on even keys from 340
+                    and 16 lone orders on even keys from 600, all in bank 0.
+                    Seven of every eight slots move one of those orders by 2
+                    keys, the eighth deletes a ladder level
+==================  ===========================================================
+
+Which book receives the last overflow entry when several need one depends on
+timing, so ``stop_ovf_full`` takes every new entry from the spilling book and
+the other books only resize levels they already hold. The level-32 deficit of
+``stop_sweep`` and ``stop_bank_modify`` is checked against 8 cycles after
+deletes and executes, as in every test, and printed after price-changing
+modifies.
 
 Running
 =======
