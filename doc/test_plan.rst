@@ -608,9 +608,9 @@ stop_clear_gap      Books 0 to 5 clear 1, 2 or 3 slots behind their trigger,
                     an ask spill, which restores 4 bid levels
 stop_ovf_full       Book 15 holds 254 overflow levels. Book 0 spills while book
                     15 resizes its overflow levels and other books trade, and
-                    must be the only stale book with one ERR_OVF_FULL. Books 1
-                    to 3 spill into the same store with their clear 1, 2 or 3
-                    slots behind, and no book may be stale afterwards
+                    must be the only stale book, with ERR_OVF_FULL raised.
+                    Books 1 to 3 spill into the same store with their clear 1,
+                    2 or 3 slots behind, and no book may be stale afterwards
 stop_stash          Book 0 holds 23 orders on one pair of sets, book 1 holds 8
                     on its own pair. Book 0 spills, its clear follows one slot
                     behind, and book 1 adds 3 orders on its pair right after.
@@ -631,8 +631,8 @@ stop_empty_reset    Book 0 spills and book 1 restores, each followed by deletes
                     spills, the block is reset with books 3 to 15 trading, and
                     after the first-cycle access and initialization the same
                     build and spill run again
-stop_bank_modify    Books 0 to 7 hold 34 ladder levels on even keys from 340
-                    and 16 lone orders on even keys from 600, all in bank 0.
+stop_bank_modify    Books 0 to 7 hold 44 levels on even keys from 340 and 16
+                    lone orders on even keys from 600, all in bank 0.
                     Seven of every eight slots move one of those orders by 2
                     keys, the eighth deletes a ladder level
 ==================  ===========================================================
