@@ -276,7 +276,6 @@ task automatic stop_begin();
   if (!SlideProbe) fail("sdw_top has no sched_regs_slide net, so slide times cannot be measured");
   consumer_on              = 1'b1;
   scoreboard.check_latency = 1'b0;
-  scoreboard.check_slides  = 1'b0;
   stop_on                  = 1'b1;
   stop_total_late          = 0;
   stop_total_small_late    = 0;
@@ -461,7 +460,8 @@ task automatic test_stop_many_books();
   bit [BeatW-1:0] rest[$];
 
   stop_begin();
-  stop_check_slides = 1'b0;
+  stop_check_slides       = 1'b0;
+  scoreboard.check_slides = 1'b0;
   stop_list(slid, 0, 9);
   stop_list(others, 9, 7);
   for (int b = 0; b < 4; b++) stop_spill_side(b, 1, b % 2 == 0, stop_no_levels);
