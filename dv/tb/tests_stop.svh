@@ -51,6 +51,8 @@ int          stop_book_direct[NumBooks];
 int          stop_book_stopped[NumBooks];
 
 // Figures of the whole test
+longint      stop_moved_accept;
+longint      stop_moved_end;
 longint      stop_total_late;
 longint      stop_total_small_late;
 longint      stop_levels_seen[8];
@@ -114,6 +116,7 @@ endfunction
 function automatic void stop_pulse(int slot);
   stop_slide_t move;
   int          took;
+  string       note = "";
   if (stop_slides[slot].size() == 0) begin
     stop_unexpected++;
     fail($sformatf("slide pulse of book=%0d side=%0d at cycle %0d with no model slide", slot / 2, slot % 2, cycle));
@@ -125,9 +128,14 @@ function automatic void stop_pulse(int slot);
   stop_slide_count++;
   if (took > stop_slide_max) stop_slide_max = took;
   if (move.levels > 0) stop_slide_moving++;
+  if (move.levels > 0) begin
+    stop_moved_accept = move.accept;
+    stop_moved_end    = cycle;
+  end
+  if (move.stopped) note = ", trigger was stopped";
   if (stop_print_slides)
-    $display("INFO stop: slide of book %0d side %0d after event %0d, %0d levels, %0d cycles%s", slot / 2,
-             slot % 2, move.index, move.levels, took, move.stopped ? ", trigger was stopped" : "");
+    $display("INFO stop: slide of book %0d side %0d after event %0d, %0d levels, %0d cycles, ended at cycle %0d%s",
+             slot / 2, slot % 2, move.index, move.levels, took, cycle, note);
   if (move.levels == 0 || move.levels > SlideSmallMoves || move.stopped) return;
   if (took > stop_small_max) stop_small_max = took;
   if (took <= SlideLimit) return;
@@ -193,12 +201,14 @@ end
 // Reports
 // -----------------------------------------------------------------------------
 function automatic void stop_report(string test, string phase);
+  string mode = "printed only";
+  if (stop_check_slides) mode = "checked";
   $display("INFO %s: %s: records not stopped max %0d cycles (%0d over %0d, checked), %0d stopped records max %0d cycles (printed), triggers max %0d cycles (printed)",
            test, phase, stop_direct_max, stop_direct_late, LatencyLimit, stop_stopped_count, stop_stopped_max,
            stop_trigger_max);
   $display("INFO %s: %s: %0d slides, %0d moving levels, max %0d cycles, max %0d cycles over slides of 1 to %0d levels (%0d over %0d, %s), %0d cycles with a beat held off",
            test, phase, stop_slide_count, stop_slide_moving, stop_slide_max, stop_small_max, SlideSmallMoves,
-           stop_small_late, SlideLimit, stop_check_slides ? "checked" : "printed only",
+           stop_small_late, SlideLimit, mode,
            input_stalls - stop_stalls_start);
   stop_phase_clear();
 endfunction
@@ -430,6 +440,10 @@ task automatic test_stop_spill_restore();
   stop_phase(test, "books built");
 
   for (int b = 0; b < 4; b++) begin
+    string kind = "restore";
+    string words = "four words";
+    if (b < 2) kind = "spill";
+    if (b % 2 == 0) words = "one word";
     if (b < 2) stop_spill(b, 1 - b);
     else stop_restore(b, 1 - b % 2);
     stop_own(b, 8);
@@ -438,7 +452,7 @@ task automatic test_stop_spill_restore();
     stop_merge(mine, rest, 6, 2);
     mine.delete();
     rest.delete();
-    stop_phase(test, $sformatf("%s of 4 levels in %s", b < 2 ? "spill" : "restore", b % 2 == 0 ? "one word" : "four words"));
+    stop_phase(test, $sformatf("%s of 4 levels in %s", kind, words));
   end
 
   stop_snapshots(test, focus, "after the four slides");
@@ -790,6 +804,8 @@ task automatic test_stop_port_share();
   stop_phase(test, "books built");
 
   for (int b = 0; b < 2; b++) begin
+    string kind = "spill";
+    if (b == 0) kind = "restore";
     if (b == 0) stop_restore(0, 1);
     else stop_spill(1, 0);
     stop_own(b, 4);
@@ -798,7 +814,7 @@ task automatic test_stop_port_share();
     stop_merge(mine, rest, 40, 4);
     mine.delete();
     rest.delete();
-    stop_phase(test, $sformatf("4-level %s under price-changing modifies below the ladder", b == 0 ? "restore" : "spill"));
+    stop_phase(test, $sformatf("4-level %s under price-changing modifies below the ladder", kind));
   end
 
   stop_snapshots(test, focus, "after both slides");
@@ -846,7 +862,8 @@ task automatic test_stop_snapshot();
   bit [BeatW-1:0] mine[$];
   bit [BeatW-1:0] rest[$];
   longint         deep[$];
-  longint         none[$];
+  longint         walk_start;
+  longint         walk_end;
 
   stop_begin();
   stop_list(others, 2, 14);
@@ -873,8 +890,13 @@ task automatic test_stop_snapshot();
   stop_merge(mine, rest, 10, 3);
   mine.delete();
   rest.delete();
+  walk_start = cycle;
   stop_walk_now(sliding);
+  walk_end = cycle;
   stop_phase(test, "walk of book 1 while it spills 4 levels");
+  $display("INFO %s: walk of book 1 from cycle %0d to %0d, its spill from cycle %0d to %0d", test, walk_start, walk_end,
+           stop_moved_accept, stop_moved_end);
+  if (walk_start >= stop_moved_end || walk_end <= stop_moved_accept) fail("the walk of book 1 did not overlap its spill");
   if (sdw_consumer_equals_model(1) == 0) fail("the walk of book 1 across its slide differs from the model");
 
   stop_snapshots(test, focus, "quiet walks of both books");
@@ -958,8 +980,11 @@ endtask
 // -----------------------------------------------------------------------------
 // Three lone touch levels at a + 340 to a + 342 are fully executed one slot
 // apart, and the third leaves the touch at a + 700, which slides to a + 320
-// and restores 4 levels. 40 levels from a + 700 keep the ladder and reserve
-// full. Four more executes of the new touch follow at the same rate.
+// and restores 4 levels. Four more executes near the new touch follow at the
+// same rate. Books 0 to 3 hold 40 levels from a + 700, so their refills stay
+// on keys that both anchors keep. Books 4 and 5 hold 29, so level 32 must come
+// from the restored levels, and a refill that reaches them may wait for the
+// slide. Their deficit is printed only.
 task automatic test_stop_sweep();
   string          test = "stop_sweep";
   int             focus[$];
@@ -971,12 +996,12 @@ task automatic test_stop_sweep();
   longint         none[$];
 
   stop_begin();
-  stop_list(focus, 0, 4);
-  stop_list(others, 4, 12);
-  for (int b = 0; b < 4; b++) begin
+  stop_list(focus, 0, 6);
+  stop_list(others, 6, 10);
+  for (int b = 0; b < 6; b++) begin
     a = flow_anchor(b, b % 2);
     for (int i = 0; i < 3; i++) key_add(b, b % 2, i, a + 340 + i, 20 + i);
-    for (int i = 0; i < 40; i++) key_add(b, b % 2, 10 + i, a + 700 + i, 30 + i);
+    for (int i = 0; i < (b < 4 ? 40 : 29); i++) key_add(b, b % 2, 10 + i, a + 700 + i, 30 + i);
     foreach (restore[i]) key_add(b, b % 2, 100 + i, a + restore[i], 5 + i);
     flow_build_side(b, 1 - b % 2, 3, none);
   end
@@ -985,7 +1010,10 @@ task automatic test_stop_sweep();
   restart(SourceDirected, 0, 0, 0);
   stop_phase(test, "books built");
 
-  for (int b = 0; b < 4; b++) begin
+  for (int b = 0; b < 6; b++) begin
+    string mode = "checked";
+    if (b >= 4) mode = "printed only";
+    fill_enable = b < 4;
     for (int kind = 0; kind < FillKinds; kind++) begin
       fill_max[kind]      = 0;
       fill_deficits[kind] = 0;
@@ -998,12 +1026,13 @@ task automatic test_stop_sweep();
     mine.delete();
     rest.delete();
     stop_phase(test, $sformatf("book %0d executes its touch at the full rate into a 4-level restore", b));
-    $display("INFO %s: book %0d level-32 deficit after deletes and executes: %0d events, max %0d cycles (limit %0d, checked), after price-changing modifies max %0d cycles",
-             test, b, fill_deficits[FillRemove], fill_max[FillRemove], FillLimit, fill_max[FillMove]);
+    $display("INFO %s: book %0d level-32 deficit after deletes and executes: %0d events, max %0d cycles (limit %0d, %s)",
+             test, b, fill_deficits[FillRemove], fill_max[FillRemove], FillLimit, mode);
   end
+  fill_enable = 1'b1;
   stop_snapshots(test, focus, "after the sweeps");
   stop_end(test);
-  stop_expect_slides(test, 4, 4);
+  stop_expect_slides(test, 4, 6);
 endtask
 
 // -----------------------------------------------------------------------------
