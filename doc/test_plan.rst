@@ -238,7 +238,7 @@ stop_fast           49    Slides that move nothing, better and       Paced, stop
                           or 2 slots behind
 stop_sweep          50    Three full executes of the touch at one    Paced, stop checks, slide
                           book's full rate ending in a 4-level       budget, refill time
-                          restore, 4 books
+                          restore, 6 books
 stop_empty_reset    51    Sides emptied right behind their slide,    Paced, stop checks, reset
                           then a reset 5 cycles after a spill's      checks, snapshots
                           trigger and an access in the first cycle
@@ -619,13 +619,16 @@ stop_port_share     Books 2 to 15 hold 34 ladder levels and 16 lone orders from
                     600, each moved by 1 key and back by modifies
 stop_snapshot       Book 0 holds 51 levels per side and is walked under 300
                     two-beat events of other books. Book 1 is walked while it
-                    spills. After each walk the consumer book must equal the
-                    model
+                    spills, and the walk must overlap the spill. After each
+                    walk the consumer book must equal the model
 stop_fast           Better slides with no level in the leaving words, followed
                     by adds at -250, 3,500 or 345, and worse slides with
                     nothing to restore, followed by adds at 650, 4,200 or 705
-stop_sweep          Touch levels at 340 to 342 fully executed, 40 levels from
-                    700, then four executes at 700 to 703
+stop_sweep          Touch levels at 340 to 342 fully executed, then four
+                    executes at 700 to 703. Books 0 to 3 hold 40 levels from
+                    700, so their refills stay on keys that both anchors keep.
+                    Books 4 and 5 hold 29, so level 32 must come from the
+                    restored levels, and their deficit is printed only
 stop_empty_reset    Book 0 spills and book 1 restores, each followed by deletes
                     of every order of the sliding side, then new levels. Book 2
                     spills, the block is reset with books 3 to 15 trading, and
@@ -641,8 +644,8 @@ Which book receives the last overflow entry when several need one depends on
 timing, so ``stop_ovf_full`` takes every new entry from the spilling book and
 the other books only resize levels they already hold. The level-32 deficit of
 ``stop_sweep`` and ``stop_bank_modify`` is checked against 8 cycles after
-deletes and executes, as in every test, and printed after price-changing
-modifies.
+deletes and executes, as in every test, except for books 4 and 5 of
+``stop_sweep``, and printed after price-changing modifies.
 
 Running
 =======
