@@ -84,7 +84,7 @@ stop_tree() {
 
 fail_early() {
   echo "mutants: $1"
-  echo "mutants: 0 killed, 0 equivalent, 0 survived, 1 error"
+  echo "mutants: 0 killed, 0 equivalent, 0 survived, 1 error, 0 gone"
   exit 1
 }
 
@@ -124,14 +124,15 @@ EOF
 
 # Finds the row's old text, whatever line it is on now, and puts the new text
 # in its place. Text is compared with its spacing collapsed, so a realigned
-# line is still found. Where the text is gone from the row's file, every RTL
-# file is searched, because a line can move into a package or a new module.
-# Where the text is on several lines, the one below the row's line above is
-# taken. The file and line found are printed.
+# line is still found. Where the text is gone from the row's file, the other
+# files of the row's unit and the shared package are searched, because a line
+# can move into a new module of its unit. Where the text is on several lines,
+# the one below the row's line above is taken. The file and line found are
+# printed. Exit status 3 means the line is gone, 4 that it is not unique.
 apply_row() {
-  python3 - "$table" "$1" "$2" << 'EOF'
+  python3 - "$table" "$1" "$2" "${3:-apply}" << 'EOF'
 import csv, pathlib, sys
-table, mutant, copy = sys.argv[1:]
+table, mutant, copy, mode = sys.argv[1:]
 with open(table, newline="") as handle:
     row = next(r for r in csv.DictReader(handle) if r["id"] == mutant)
 copy = pathlib.Path(copy)
@@ -160,21 +161,25 @@ def search(names):
 home = row["file"]
 found = search([home]) if (copy / home).is_file() else []
 if not found:
-    others = sorted(str(p.relative_to(copy)) for p in (copy / "rtl").rglob("*.sv"))
-    found = search([name for name in others if name != home])
+    sys.dont_write_bytecode = True
+    sys.path.insert(0, str(copy / "scripts"))
+    import mutants_draw
+    others = mutants_draw.unit_files(row["unit"]) + ["rtl/sdw_pkg.sv"]
+    found = search([name for name in others if name != home and (copy / name).is_file()])
 if not found:
-    print(f"the old text is gone from {home} and every other RTL file")
+    print(f"the old text is in neither {home} nor any other file of {row['unit']}")
     sys.exit(3)
 if len(found) > 1:
     where = ", ".join(f"{name}:{i + 1}" for name, _, i in found)
     found = [f for f in found if row.get("above") and above(f[1], f[2]) == plain(row["above"])]
     if len(found) != 1:
         print(f"the old text is on lines {where} and its line above picks {len(found)} of them")
-        sys.exit(3)
+        sys.exit(4)
 name, lines, index = found[0]
 text = lines[index]
 lines[index] = text[:len(text) - len(text.lstrip())] + row["new"]
-(copy / name).write_text("\n".join(lines))
+if mode == "apply":
+    (copy / name).write_text("\n".join(lines))
 print(f"{name}:{index + 1}")
 EOF
 }
@@ -454,10 +459,18 @@ mutant_job() {
   local outcome="" passed="" verdict spec number when
   when=$(date -u '+%Y-%m-%d %H:%M UTC')
   make_copy "$copy"
-  if ! number=$(apply_row "$mutant" "$copy"); then
-    printf '%s\t%s\n' "-" "error, not applied: $number" > "$work/$mutant.result"
-    return
-  fi
+  number=$(apply_row "$mutant" "$copy")
+  case $? in
+    0) ;;
+    3)
+      printf '%s\t%s\n' "-" "gone, $number" > "$work/$mutant.result"
+      return
+      ;;
+    *)
+      printf '%s\t%s\n' "-" "error, not applied: $number" > "$work/$mutant.result"
+      return
+      ;;
+  esac
   for spec in ${checks//,/ }; do
     verdict=$(run_check "$spec" "$copy" "$work/$mutant.${spec//:/-}.log")
     case $verdict in
@@ -507,6 +520,13 @@ for spec in "${needed[@]}"; do
   rm -rf "$work/baseline/${spec//:/-}.copy"
   cp -a "$work/baseline/copy" "$work/baseline/${spec//:/-}.copy"
 done
+# A row whose line is gone is reported at once, whatever its checks do
+for row in "${rows[@]}"; do
+  read -r mutant _ <<< "$row"
+  number=$(apply_row "$mutant" "$work/baseline/copy" find)
+  [[ $? -eq 3 ]] && printf '%s\t%s\n' "-" "gone, $number" > "$work/$mutant.result"
+done
+
 echo "mutants: ${#rows[@]} rows, unmutated runs of ${needed[*]}," \
   "$parallel at a time with JOBS=$JOBS, wall-clock limit $limit s"
 
@@ -536,6 +556,7 @@ while ((${#pending[@]} > 0)); do
   left=()
   for row in "${pending[@]}"; do
     read -r mutant _ _ _ checks <<< "$row"
+    [[ -f $work/$mutant.result ]] && continue
     ready=pass
     for spec in ${checks//,/ }; do
       case $(baseline_state "$spec") in
@@ -569,6 +590,7 @@ killed=0
 equivalent=0
 survived=0
 errors=0
+gone=0
 blocking=0
 waivers=0
 : > "$work/results.txt"
@@ -592,6 +614,11 @@ for row in "${ordered[@]}"; do
         blocking=$((blocking + 1))
       fi
       ;;
+    gone*)
+      # The row must move to removed.csv, so the pass fails until it does
+      gone=$((gone + 1))
+      blocking=$((blocking + 1))
+      ;;
     *)
       errors=$((errors + 1))
       [[ $in_ci == yes ]] && blocking=$((blocking + 1))
@@ -614,8 +641,8 @@ if ((record)); then
   echo "mutants: results recorded in $table"
 fi
 
-echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $errors error" \
-  "in $((SECONDS - start_time)) s"
+echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $errors error," \
+  "$gone gone in $((SECONDS - start_time)) s"
 ((blocking == 0))
 exit
 }
