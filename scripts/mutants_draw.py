@@ -28,14 +28,15 @@ COLUMNS = [
 # Units, their files and the tests that should catch them
 # -----------------------------------------------------------------------------
 UNITS = {
-    "sdw_ingress": (["rtl/sdw_ingress.sv"], "ingress top:corners"),
+    "sdw_ingress": (["rtl/sdw_ingress.sv", "rtl/sdw_ingress_hold.sv"], "ingress top:corners"),
     "sdw_ordtab": (["rtl/sdw_ordtab.sv", "rtl/sdw_ordtab_stash.sv",
                     "rtl/sdw_ordtab_scrub.sv"], "ordtab top:corners"),
     "sdw_deep": (["rtl/sdw_deep.sv", "rtl/sdw_deep_find.sv"], "levelpipe top:corners"),
     "sdw_ovf": (["rtl/sdw_ovf.sv"], "ovf top:corners"),
     "sdw_ladder": (["rtl/sdw_ladder.sv", "rtl/sdw_ladder_pass.sv"], "ladder top:corners"),
     "sdw_sched": (None, "levelpipe top:corners"),
-    "sdw_egress": (["rtl/sdw_egress.sv"], "top:corners"),
+    "sdw_egress": (["rtl/sdw_egress.sv", "rtl/sdw_snap.sv", "rtl/sdw_snap_queue.sv"],
+                   "snap top:corners"),
     "sdw_regs": (["rtl/sdw_regs.sv"], "regs top:corners"),
 }
 
@@ -325,7 +326,7 @@ def unit_files(unit):
     files, _ = UNITS[unit]
     if files is None:
         files = sorted(str(p.relative_to(ROOT)) for p in ROOT.glob("rtl/sdw_sched*.sv"))
-    return files
+    return [name for name in files if (ROOT / name).is_file()]
 
 
 # The nearest non-blank line above, which tells apart lines of equal text
