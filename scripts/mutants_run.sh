@@ -45,16 +45,17 @@ export JOBS=$test_jobs
 export TMPDIR=${TMPDIR:-/tmp}
 unset BUILD_DIR OVF_BUILD TESTS EXTRA_ARGS SEEDS OVF_SEEDS OVF_OPS EVENTS
 
-# Compiler cache for the simulator builds. Verilator flattens a testbench
-# into one model, so a mutated line rebuilds it, but the runtime library,
-# the testbench's C++ models and every generated file that the mutant leaves
-# unchanged come from the cache. Every copy lies under one base folder, so
-# their paths do not count, and generated headers are always new, so their
-# times are not checked.
+# Compiler cache for the simulator builds, shared with make test. Verilator
+# flattens a testbench into one model, so a mutated line rebuilds it, but the
+# runtime library, the testbench's C++ models and every generated file that
+# the mutant leaves unchanged come from the cache, and so does every
+# unmutated build that make test has already compiled. Every copy lies under
+# the repository, so their paths do not count, and generated headers are
+# always new, so their times are not checked.
 if command -v ccache > /dev/null; then
   export OBJCACHE=ccache
-  export CCACHE_DIR=${CCACHE_DIR:-$work/ccache}
-  export CCACHE_BASEDIR=$work
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
   export CCACHE_NOHASHDIR=true
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi

@@ -9,43 +9,62 @@ cd "$root"
 
 logs=build/test
 jobs=${JOBS:-$(nproc)}
-parallel=${TEST_PARALLEL:-$(( jobs > 1 ? jobs / 2 : 1 ))}
+unit_jobs=${TEST_UNIT_JOBS:-2}
+unit_parallel=${TEST_PARALLEL:-$(( jobs / 4 > 1 ? jobs / 4 : 1 ))}
 limit=${TEST_TIMEOUT:-3600}
 summary_re='^[A-Za-z0-9_]+: ([0-9]+) passed, ([0-9]+) failed$'
 
-export JOBS=$jobs
 mkdir -p "$logs"
 
-# Suites: every dv/unit/*/run.sh, then the top-level tests
-names=()
-scripts=()
+# One compiler cache for every build of the pass and of the mutant pass after
+# it, so a build that the mutant pass repeats unmutated is not compiled again
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache
+  export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+  export CCACHE_BASEDIR=$root
+  export CCACHE_NOHASHDIR=true
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
+
+# Suites: the top-level tests first, because their build is the longest,
+# then every dv/unit/*/run.sh
+names=(top)
+scripts=(dv/tb/run.sh)
 for script in dv/unit/*/run.sh; do
   [[ -e $script ]] || continue
   names+=("$(basename "$(dirname "$script")")")
   scripts+=("$script")
 done
-names+=(top)
-scripts+=(dv/tb/run.sh)
 
 run_suite() {
-  local name=$1 script=$2 status=0
+  local name=$1 script=$2 suite_jobs=$3 niceness=$4 began=$SECONDS status=0
   if [[ ! -f $script ]]; then
     echo "$script is missing" > "$logs/$name.log"
     status=127
   else
-    timeout "$limit" bash "$script" < /dev/null > "$logs/$name.log" 2>&1 || status=$?
+    JOBS=$suite_jobs timeout -k 30 "$limit" nice -n "$niceness" bash "$script" < /dev/null \
+      > "$logs/$name.log" 2>&1 || status=$?
   fi
+  echo "$((SECONDS - began))" > "$logs/$name.seconds"
   echo "$status" > "$logs/$name.rc"
 }
 
 # Run
-rm -f "$logs"/*.rc
+# The top-level suite takes every core, and its longest test alone sets the
+# end of the pass. The unit suites run beside it at a lower priority, so they
+# use the cores it leaves idle without slowing that test.
+rm -f "$logs"/*.rc "$logs"/*.seconds
+began=$SECONDS
+echo "test: ${scripts[0]} with JOBS=$jobs"
+run_suite "${names[0]}" "${scripts[0]}" "$jobs" 0 &
+top_job=$!
 for i in "${!names[@]}"; do
-  while (( $(jobs -rp | wc -l) >= parallel )); do
+  (( i > 0 )) || continue
+  while (( $(jobs -rp | grep -cvx "$top_job") >= unit_parallel )); do
     sleep 1
   done
-  echo "test: ${scripts[$i]}"
-  run_suite "${names[$i]}" "${scripts[$i]}" &
+  echo "test: ${scripts[$i]} with JOBS=$unit_jobs"
+  run_suite "${names[$i]}" "${scripts[$i]}" "$unit_jobs" 10 &
 done
 wait
 
@@ -57,6 +76,7 @@ failed=0
 for name in "${names[@]}"; do
   log=$logs/$name.log
   status=$(cat "$logs/$name.rc" 2>/dev/null || echo 1)
+  seconds=$(cat "$logs/$name.seconds" 2>/dev/null || echo "?")
   line=$(grep -E "$summary_re" "$log" | tail -n 1 || true)
   suite_passed=0
   suite_failed=0
@@ -69,14 +89,15 @@ for name in "${names[@]}"; do
       suite_failed=1
     fi
     tail -n 20 "$log" | sed "s/^/  $name | /"
-    [[ $status -eq 124 ]] && echo "  $name | timed out after $limit s"
+    [[ $status -eq 124 || $status -eq 137 ]] && echo "  $name | timed out after $limit s"
     [[ -z $line ]] && echo "  $name | no count line"
   fi
   passed=$((passed + suite_passed))
   failed=$((failed + suite_failed))
-  printf '%-10s %d passed, %d failed (exit %s, log %s)\n' \
-    "$name" "$suite_passed" "$suite_failed" "$status" "$log"
+  printf '%-10s %d passed, %d failed in %s s (exit %s, log %s)\n' \
+    "$name" "$suite_passed" "$suite_failed" "$seconds" "$status" "$log"
 done
 
+echo "test: all suites in $((SECONDS - began)) s"
 echo "test: $passed passed, $failed failed"
 (( failed == 0 && passed > 0 ))

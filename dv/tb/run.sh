@@ -95,14 +95,42 @@ gcc -O2 -std=gnu11 -Wall -DSDW_DPI -I"$vroot/include/vltstd" -Idv/model \
 split="--output-groups 0 --output-split-cfuncs 2000"
 
 # shellcheck disable=SC2086
-if ! verilator --binary --timing -j "$jobs" --assert $split \
+if ! verilator --cc --exe --main --timing --assert $split \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-  --top-module tb_top -Mdir "$build/obj" -o tb_top -MAKEFLAGS "OPT_FAST=-O2" \
+  --top-module tb_top -Mdir "$build/obj" -o tb_top \
   $probe $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
   > "$build/logs/build.log" 2>&1; then
   grep -m 20 '%Error' "$build/logs/build.log"
   fail_all "build failed, see $build/logs/build.log"
 fi
+
+# The testbench's initial processes form one coroutine of over 100,000 lines
+# that no option splits. gcc takes over 10 minutes on it at -O2 and under one
+# at -O0, and the simulation spends little time in it, so a file holding such
+# a coroutine is built like the -O0 class files, with their precompiled
+# header. Files are started largest first, so it starts at once.
+cd "$build/obj"
+long_processes=$(awk 'FNR == 1 { start = 0 }
+  /^VlCoroutine .*\) \{$/ { start = FNR }
+  /^}$/ { if (start && FNR - start > 10000) { print FILENAME; nextfile } start = 0 }' \
+  Vtb_top___024root__*.cpp)
+{
+  echo "include Vtb_top.mk"
+  echo "OPT_FAST = -O2"
+  for file in $long_processes; do
+    echo "${file%.cpp}.o: private OPT_FAST = \$(OPT_SLOW)"
+    echo "${file%.cpp}.o: private VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"
+    echo "${file%.cpp}.o: \$(VK_PCH_H).slow.gch"
+  done
+} > order.mk
+# shellcheck disable=SC2012
+goals=$(ls -S Vtb_top*.cpp | sed 's/\.cpp$/.o/')
+# shellcheck disable=SC2086
+if ! make -f order.mk -j "$jobs" $goals tb_top >> "$build/logs/build.log" 2>&1; then
+  grep -m 20 -E '%Error|error:' "$build/logs/build.log"
+  fail_all "build failed, see $build/logs/build.log"
+fi
+cd "$root"
 
 # -----------------------------------------------------------------------------
 # Run
@@ -111,7 +139,7 @@ run_one() {
   local test=$1 seed=$2
   local start=$SECONDS
   rm -f "$build/logs/$test.log" "$build/logs/$test.rc"
-  timeout "${TEST_TIMEOUT:-1800}" "$build/obj/tb_top" +test="$test" +seed="$seed" \
+  timeout -k 30 "${TEST_TIMEOUT:-1800}" "$build/obj/tb_top" +test="$test" +seed="$seed" \
     +verilator+rand+reset+2 +verilator+seed+"$seed" ${EXTRA_ARGS:-} \
     > "$build/logs/$test.log" 2>&1
   echo $? > "$build/logs/$test.rc"
@@ -148,7 +176,11 @@ for test in $tests; do
     printf 'PASS  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
   else
     [ -z "$result" ] && result="no result line, exit $rc"
-    if [ -n "${known[$test]:-}" ]; then
+    # A known failure that hangs is a new failure, so a time-out always counts
+    if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+      result="stopped at the limit of ${TEST_TIMEOUT:-1800} s, exit $rc"
+    fi
+    if [ -n "${known[$test]:-}" ] && [ "$rc" != 124 ] && [ "$rc" != 137 ]; then
       known_failed=$((known_failed + 1))
       printf 'KNOWN %-14s %4ss  %s (known issue %s)\n' "$test" "$seconds" "${result#RESULT }" \
         "${known[$test]}"

@@ -8,7 +8,11 @@ cd "$(dirname "$0")/../../.."
 build=build/levelpipe
 mkdir -p "$build"
 
+# Each generated file is compiled alone and long model functions are split,
+# so a mutated line recompiles only the files it changes and -j does not
+# pack the model into two translation units of 40 MB each.
 verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --output-groups 0 --output-split-cfuncs 2000 \
   -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_levelpipe --Mdir "$build/obj" -o tb_levelpipe \
   -j "${JOBS:-$(nproc)}" -CFLAGS -O1 \
