@@ -105,10 +105,10 @@ if ! verilator --cc --exe --main --timing --assert $split \
 fi
 
 # The testbench's initial processes form one coroutine of over 100,000 lines
-# that no option splits. gcc takes over 10 minutes on it at -O2 and under one
-# at -O0, and the simulation spends little time in it, so a file holding such
-# a coroutine is built like the -O0 class files, with their precompiled
-# header. Files are started largest first, so it starts at once.
+# that no option splits. gcc spends 13 CPU minutes on it at -O2 and under one
+# at -O0, which costs the simulation about 9% of its speed. A file holding
+# such a coroutine is therefore built like the -O0 class files, with their
+# precompiled header. Files are started largest first, so it starts at once.
 cd "$build/obj"
 long_processes=$(awk 'FNR == 1 { start = 0 }
   /^VlCoroutine .*\) \{$/ { start = FNR }

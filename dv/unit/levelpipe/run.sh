@@ -22,13 +22,20 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique \
   exit 1
 }
 
-# Fixed seeds; a run that prints no summary line counts as one failure
+# Fixed seeds, JOBS at a time; a run that prints no summary line counts as
+# one failure
+seeds="1 2 3"
+for seed in $seeds; do
+  while (($(jobs -rp | wc -l) >= ${JOBS:-$(nproc)})); do sleep 1; done
+  timeout 600 "$build/obj/tb_levelpipe" +verilator+rand+reset+2 +verilator+seed+$seed \
+    +seed=$seed "$@" >"$build/run_seed$seed.log" 2>&1 &
+done
+wait
+
 passed=0
 failed=0
-for seed in 1 2 3; do
+for seed in $seeds; do
   log="$build/run_seed$seed.log"
-  timeout 600 "$build/obj/tb_levelpipe" +verilator+rand+reset+2 +verilator+seed+$seed \
-    +seed=$seed "$@" >"$log" 2>&1 || true
   grep -E '^(drain|modify_stream|events|refill|store|slide):' "$log" | sed "s/^/seed $seed /" || true
   line=$(grep -E '^levelpipe: [0-9]+ passed, [0-9]+ failed$' "$log" || true)
   if [[ -z "$line" ]]; then
