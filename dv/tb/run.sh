@@ -95,7 +95,7 @@ gcc -O2 -std=gnu11 -Wall -DSDW_DPI -I"$vroot/include/vltstd" -Idv/model \
 split="--output-groups 0 --output-split-cfuncs 2000"
 
 # shellcheck disable=SC2086
-if ! verilator --cc --exe --main --timing --assert $split \
+if ! verilator --cc --exe --main --timing -j "$jobs" --assert $split \
   --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
   --top-module tb_top -Mdir "$build/obj" -o tb_top \
   $probe $rtl_files -f dv/tb/files.f "$build/sdw_model.o" \
