@@ -8,7 +8,11 @@ cd "$(dirname "$0")/../../.."
 build=build/levelpipe
 mkdir -p "$build"
 
+# Each generated file is compiled alone and long model functions are split,
+# so a mutated line recompiles only the files it changes and -j does not
+# pack the model into two translation units of 40 MB each.
 verilator --binary --timing --assert --x-assign unique --x-initial unique \
+  --output-groups 0 --output-split-cfuncs 2000 \
   -Wno-fatal -Wno-lint -Wno-style \
   --top-module tb_levelpipe --Mdir "$build/obj" -o tb_levelpipe \
   -j "${JOBS:-$(nproc)}" -CFLAGS -O1 \
@@ -18,13 +22,20 @@ verilator --binary --timing --assert --x-assign unique --x-initial unique \
   exit 1
 }
 
-# Fixed seeds; a run that prints no summary line counts as one failure
+# Fixed seeds, JOBS at a time; a run that prints no summary line counts as
+# one failure
+seeds="1 2 3"
+for seed in $seeds; do
+  while (($(jobs -rp | wc -l) >= ${JOBS:-$(nproc)})); do sleep 1; done
+  timeout 600 "$build/obj/tb_levelpipe" +verilator+rand+reset+2 +verilator+seed+$seed \
+    +seed=$seed "$@" >"$build/run_seed$seed.log" 2>&1 &
+done
+wait
+
 passed=0
 failed=0
-for seed in 1 2 3; do
+for seed in $seeds; do
   log="$build/run_seed$seed.log"
-  timeout 600 "$build/obj/tb_levelpipe" +verilator+rand+reset+2 +verilator+seed+$seed \
-    +seed=$seed "$@" >"$log" 2>&1 || true
   grep -E '^(drain|modify_stream|events|refill|store|slide):' "$log" | sed "s/^/seed $seed /" || true
   line=$(grep -E '^levelpipe: [0-9]+ passed, [0-9]+ failed$' "$log" || true)
   if [[ -z "$line" ]]; then
