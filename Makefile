@@ -71,6 +71,7 @@ clean:
 # -----------------------------------------------------------------------------
 SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth
 SYNTH_UNITS := sdw_regs sdw_ingress sdw_egress sdw_ordtab sdw_ovf sdw_deep sdw_ladder sdw_sched
+SYNTH_PARTS := sdw_sched_refill_ctx
 RTL_FILES   := $(shell grep -v '^//' $(RTL_F))
 FLOW_MAKE    = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
 NETLIST      = results/asap7/$(1)/base/1_2_yosys.v
@@ -78,6 +79,18 @@ STAT         = $(SYNTH_WORK)/$(1)/reports/asap7/$(2)/base/synth_stat.txt
 
 # Parameters that sdw_top sets on its units
 UNIT_PARAMS_sdw_deep := TagW 4
+
+# The eight refill contexts hold nearly all multiplexers of the scheduler, so
+# one context is synthesized alone and the scheduler keeps them as black boxes.
+# Their instances use the context's default parameters.
+UNIT_BOXES_sdw_sched := sdw_sched_refill_ctx
+
+# OpenSTA reads no parameters on an instance, so the ones that Yosys writes
+# on black boxes are dropped
+STRIP_PARAMS = awk '/^  sdw_[a-z_]+ \#\($$/ { cell = $$1; skip = 1; next } \
+  skip && /^  \) [^ ]+ \($$/ { print "  " cell " " $$2 " ("; skip = 0; next } \
+  !skip' $(1) > $(2) && \
+  { ! grep -q '\#(' $(2) || { echo "synth: parameters left in $(2)"; exit 1; }; }
 
 .PHONY: synth synth-tools
 
@@ -93,7 +106,7 @@ ifeq ($(TOP),sdw_top)
 # for the load beyond the unit's port.
 synth: $(SYNTH_WORK)/whole/paths.log
 	@syn/report.sh $(SYNTH_WORK)/whole/reports/asap7/sdw_top/base $(SYNTH_WORK)/whole/paths.log \
-	  $(call STAT,glue,sdw_top) $(foreach unit,$(SYNTH_UNITS),$(call STAT,$(unit),$(unit)))
+	  $(call STAT,glue,sdw_top) $(foreach unit,$(SYNTH_UNITS) $(SYNTH_PARTS),$(call STAT,$(unit),$(unit)))
 
 # A unit reads only its own files, so a change elsewhere leaves its netlist
 .SECONDEXPANSION:
@@ -101,31 +114,28 @@ $(SYNTH_WORK)/%/netlist.v: $$(shell syn/unit_files.sh $$*) syn/config.mk syn/con
 	@mkdir -p $(@D)
 	@echo "synth: unit $* (log in $(BUILD)/synth/$*/flow.log)"
 	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=$* VERILOG_TOP_PARAMS="$(UNIT_PARAMS_$*)" \
-	  VERILOG_FILES="$(addprefix $(CURDIR)/,$(filter rtl/%,$^))" \
+	  SYNTH_BLACKBOXES="$(UNIT_BOXES_$*)" VERILOG_FILES="$(addprefix $(CURDIR)/,$(filter rtl/%,$^))" \
 	  $(@D)/$(call NETLIST,$*) > $(@D)/flow.log 2>&1 || { \
 	  tail -n 30 $(@D)/flow.log; echo "synth: unit $* failed"; exit 1; }
-	@cp $(@D)/$(call NETLIST,$*) $@
+	@$(call STRIP_PARAMS,$(@D)/$(call NETLIST,$*),$@)
 
-# OpenSTA reads no parameters on an instance, so the ones that Yosys writes
-# on the units' black boxes are dropped
 $(SYNTH_WORK)/glue/netlist.v: $(RTL_FILES) syn/config.mk syn/constraint.sdc | synth-tools
 	@mkdir -p $(@D)
 	@echo "synth: sdw_top with its units as black boxes (log in $(BUILD)/synth/glue/flow.log)"
 	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_BLACKBOXES="$(SYNTH_UNITS)" \
 	  $(@D)/$(call NETLIST,sdw_top) > $(@D)/flow.log 2>&1 || { \
 	  tail -n 30 $(@D)/flow.log; echo "synth: sdw_top failed"; exit 1; }
-	@awk '/^  sdw_[a-z_]+ #\($$/ { cell = $$1; skip = 1; next } \
-	  skip && /^  \) [A-Za-z_][A-Za-z0-9_]* \($$/ { print "  " cell " " $$2 " ("; skip = 0; next } \
-	  !skip' $(@D)/$(call NETLIST,sdw_top) > $@
-	@! grep -q '#(' $@ || { echo "synth: parameters left in $@"; exit 1; }
+	@$(call STRIP_PARAMS,$(@D)/$(call NETLIST,sdw_top),$@)
 
-$(SYNTH_WORK)/whole/paths.log: $(SYNTH_WORK)/glue/netlist.v $(foreach unit,$(SYNTH_UNITS),$(SYNTH_WORK)/$(unit)/netlist.v)
+$(SYNTH_WORK)/whole/paths.log: $(foreach unit,glue $(SYNTH_UNITS) $(SYNTH_PARTS),$(SYNTH_WORK)/$(unit)/netlist.v)
 	@rm -rf $(@D)
 	@mkdir -p $(@D)
 	@echo "synth: timing of the joined netlist (log in $(BUILD)/synth/whole/flow.log)"
 	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_NETLIST_FILES="$^" \
 	  synth-report > $(@D)/flow.log 2>&1 || { \
 	  tail -n 30 $(@D)/flow.log; echo "synth: timing failed"; exit 1; }
+	@! grep -E 'not found\. Creating black box|does not match net size' $(@D)/flow.log || { \
+	  echo "synth: the joined netlists do not fit together"; exit 1; }
 	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_NETLIST_FILES="$^" \
 	  run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $@.tmp 2>&1 || { \
 	  tail -n 30 $@.tmp; echo "synth: path report failed"; exit 1; }

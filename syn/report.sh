@@ -25,17 +25,29 @@ done
 # Cell, flop and macro counts and area
 # -----------------------------------------------------------------------------
 # A netlist whose units are black boxes counts them as cells, so those are
-# taken off
+# taken off, and each unit counts once per black box instance. Stat files
+# must therefore come before the files of the units they hold.
 count() {
   awk "$1" "$2"
 }
+declare -A weight=()
+declare -A counted=()
 cells=0
 flops=0
 macros=0
 area=0
 for file in "${stat_files[@]}"; do
+  module=$(count '/^=== .* ===$/ { print $2; exit }' "$file")
+  [[ -n $module ]] || fail "no module name in $file"
+  counted[$module]=1
+  times=${weight[$module]:-1}
+  while read -r number box; do
+    box=${box#\\}
+    [[ -z ${counted[$box]:-} ]] || fail "stat of $box comes before the stat that holds it"
+    weight[$box]=$(( ${weight[$box]:-0} + number * times ))
+  done < <(count 'NF <= 3 && $1 ~ /^[0-9]+$/ && $NF ~ /^\\?sdw_/ { print $1, $NF }' "$file")
   file_cells=$(count '$NF == "cells" && $1 ~ /^[0-9]+$/ { print $1; exit }' "$file")
-  file_boxes=$(count 'NF == 2 && $1 ~ /^[0-9]+$/ && $2 ~ /^\\?sdw_/ { sum += $1 } END { print sum + 0 }' "$file")
+  file_boxes=$(count 'NF <= 3 && $1 ~ /^[0-9]+$/ && $NF ~ /^\\?sdw_/ { sum += $1 } END { print sum + 0 }' "$file")
   file_flops=$(count '$3 ~ /^DFF.*_ASAP7_/ { sum += $1 } END { print sum + 0 }' "$file")
   file_macros=$(count '$3 ~ /^fake(ram|regfile)/ { sum += $1 } END { print sum + 0 }' "$file")
   file_area=$(count '/^ *Chip area for module / { print $NF; exit }' "$file")
@@ -45,10 +57,10 @@ for file in "${stat_files[@]}"; do
     file_area=0
   fi
   [[ $file_area =~ ^[0-9]+(\.[0-9]+)?$ ]] || fail "no chip area in $file"
-  cells=$((cells + file_cells - file_boxes))
-  flops=$((flops + file_flops))
-  macros=$((macros + file_macros))
-  area=$(awk -v a="$area" -v b="$file_area" 'BEGIN { printf "%.1f", a + b }')
+  cells=$((cells + times * (file_cells - file_boxes)))
+  flops=$((flops + times * file_flops))
+  macros=$((macros + times * file_macros))
+  area=$(awk -v a="$area" -v b="$file_area" -v n="$times" 'BEGIN { printf "%.1f", a + n * b }')
 done
 
 # -----------------------------------------------------------------------------
