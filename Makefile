@@ -92,7 +92,23 @@ STRIP_PARAMS = awk '/^  sdw_[a-z_]+ \#\($$/ { cell = $$1; skip = 1; next } \
   !skip' $(1) > $(2) && \
   { ! grep -q '\#(' $(2) || { echo "synth: parameters left in $(2)"; exit 1; }; }
 
-.PHONY: synth synth-tools
+# Joins the prerequisite netlists under design $(1) and times them
+define TIME_NETLISTS
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@echo "synth: timing of $(1) from $(words $^) netlists (log in $(@D:$(CURDIR)/%=%)/flow.log)"
+	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES="$^" \
+	  synth-report > $(@D)/flow.log 2>&1 || { \
+	  tail -n 30 $(@D)/flow.log; echo "synth: timing failed"; exit 1; }
+	@! grep -E 'not found\. Creating black box|does not match net size' $(@D)/flow.log || { \
+	  echo "synth: the netlists do not fit together"; exit 1; }
+	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=$(1) SYNTH_NETLIST_FILES="$^" \
+	  run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $@.tmp 2>&1 || { \
+	  tail -n 30 $@.tmp; echo "synth: path report failed"; exit 1; }
+	@mv $@.tmp $@
+endef
+
+.PHONY: synth synth-unit synth-tools
 
 synth-tools:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow directory"; exit 1; }
@@ -128,18 +144,20 @@ $(SYNTH_WORK)/glue/netlist.v: $(RTL_FILES) syn/config.mk syn/constraint.sdc | sy
 	@$(call STRIP_PARAMS,$(@D)/$(call NETLIST,sdw_top),$@)
 
 $(SYNTH_WORK)/whole/paths.log: $(foreach unit,glue $(SYNTH_UNITS) $(SYNTH_PARTS),$(SYNTH_WORK)/$(unit)/netlist.v)
-	@rm -rf $(@D)
-	@mkdir -p $(@D)
-	@echo "synth: timing of the joined netlist (log in $(BUILD)/synth/whole/flow.log)"
-	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_NETLIST_FILES="$^" \
-	  synth-report > $(@D)/flow.log 2>&1 || { \
-	  tail -n 30 $(@D)/flow.log; echo "synth: timing failed"; exit 1; }
-	@! grep -E 'not found\. Creating black box|does not match net size' $(@D)/flow.log || { \
-	  echo "synth: the joined netlists do not fit together"; exit 1; }
-	@$(FLOW_MAKE) WORK_HOME=$(@D) DESIGN_NAME=sdw_top SYNTH_NETLIST_FILES="$^" \
-	  run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl > $@.tmp 2>&1 || { \
-	  tail -n 30 $@.tmp; echo "synth: path report failed"; exit 1; }
-	@mv $@.tmp $@
+	$(call TIME_NETLISTS,sdw_top)
+
+# A unit and its black boxes timed alone, against the port delays of the SDC
+ifdef UNIT
+synth-unit: $(SYNTH_WORK)/$(UNIT)/timing/paths.log
+	@syn/report.sh $(<D)/reports/asap7/$(UNIT)/base $< \
+	  $(foreach unit,$(UNIT) $(UNIT_BOXES_$(UNIT)),$(call STAT,$(unit),$(unit)))
+
+$(SYNTH_WORK)/$(UNIT)/timing/paths.log: $(foreach unit,$(UNIT) $(UNIT_BOXES_$(UNIT)),$(SYNTH_WORK)/$(unit)/netlist.v)
+	$(call TIME_NETLISTS,$(UNIT))
+else
+synth-unit:
+	@echo "synth: UNIT must name a unit, for example UNIT=sdw_sched"; exit 1
+endif
 
 else
 
