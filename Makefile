@@ -88,8 +88,8 @@ UNIT_BOXES_sdw_sched := sdw_sched_refill_ctx
 # OpenSTA reads no parameters on an instance, so the ones that Yosys writes
 # on black boxes are dropped
 STRIP_PARAMS = awk '/^  sdw_[a-z_]+ \#\($$/ { cell = $$1; skip = 1; next } \
-  skip && /^  \) [^ ]+ \($$/ { print "  " cell " " $$2 " ("; skip = 0; next } \
-  !skip' $(1) > $(2) && \
+  skip && /^  \) [^ ]+ +\($$/ { print "  " cell " " $$2 " ("; skip = 0; next } \
+  !skip; END { exit skip }' $(1) > $(2) && \
   { ! grep -q '\#(' $(2) || { echo "synth: parameters left in $(2)"; exit 1; }; }
 
 # Joins the prerequisite netlists under design $(1) and times them
