@@ -73,7 +73,8 @@ SYNTH_WORK  := $(CURDIR)/$(BUILD)/synth
 SYNTH_UNITS := sdw_regs sdw_ingress sdw_egress sdw_ordtab sdw_ovf sdw_deep sdw_ladder sdw_sched
 SYNTH_PARTS := sdw_sched_refill_ctx
 RTL_FILES   := $(shell grep -v '^//' $(RTL_F))
-FLOW_MAKE    = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+FLOW_MAKE    = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               NUM_CORES=$(JOBS)
 NETLIST      = results/asap7/$(1)/base/1_2_yosys.v
 STAT         = $(SYNTH_WORK)/$(1)/reports/asap7/$(2)/base/synth_stat.txt
 
