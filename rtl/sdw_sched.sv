@@ -101,6 +101,9 @@ module sdw_sched
     // Egress, ingress and registers
     output logic                           sched_egress_valid_s6,
     output event_done_t                    sched_egress_done_s6,
+    output logic                           sched_egress_wait_push,
+    output logic                           sched_egress_wait_pop,
+    input  logic                           egress_sched_replay_room,
     output stale_req_t                     sched_ingress_stale,
     output logic                           sched_regs_refill,
     output logic        [       OvfIdxW:0] sched_regs_ovf_high_water,
@@ -323,7 +326,7 @@ module sdw_sched
                         !(valid_s4 && commit_s4 && (ev_s4.book == wait_head_book))) &&
                        !(append_top && (refill_op.book == wait_head_book));
   assign wait_pop = !phase_odd_q && wait_head_valid && !book_stop[wait_head_book] && replay_slot &&
-                    !hold_even_q[1];
+                    !hold_even_q[1] && egress_sched_replay_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,6 +364,11 @@ module sdw_sched
   assign event_s3 = replay_valid_q ? replay_event_q : ordtab_sched_event_s3;
 
   assign wait_push_valid = new_stop_s3 || replay_stop_s3;
+
+  // A waiting event gives its record beats back and takes them again when
+  // it is replayed
+  assign sched_egress_wait_push = wait_push_valid;
+  assign sched_egress_wait_pop  = wait_pop;
   assign wait_push_front = replay_stop_s3;
   assign wait_push_event = replay_stop_s3 ? replay_event_q : ordtab_sched_event_s3;
 

@@ -36,6 +36,9 @@ module sdw_top
   // ---------------------------------------------------------------------------
   logic                  ordtab_ingress_init_done;
   logic                  egress_ingress_room;
+  logic                  sched_egress_wait_push;
+  logic                  sched_egress_wait_pop;
+  logic                  egress_sched_replay_room;
   logic                  ingress_egress_start;
   logic                  ingress_ordtab_valid_s0;
   event_t                ingress_ordtab_event_s0;
@@ -290,6 +293,9 @@ module sdw_top
     .ovf_sched_occupancy          (ovf_regs_occupancy),
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
+    .sched_egress_wait_push       (sched_egress_wait_push),
+    .sched_egress_wait_pop        (sched_egress_wait_pop),
+    .egress_sched_replay_room     (egress_sched_replay_room),
     .sched_ingress_stale          (sched_ingress_stale),
     .sched_regs_refill            (sched_regs_refill),
     .sched_regs_ovf_high_water    (sched_regs_ovf_high_water),
@@ -411,6 +417,9 @@ module sdw_top
     .ingress_egress_start         (ingress_egress_start),
     .ingress_egress_book          (ingress_ordtab_event_s0.book),
     .egress_ingress_room          (egress_ingress_room),
+    .sched_egress_wait_push       (sched_egress_wait_push),
+    .sched_egress_wait_pop        (sched_egress_wait_pop),
+    .egress_sched_replay_room     (egress_sched_replay_room),
     .m_axis_tvalid                (m_axis_tvalid),
     .m_axis_tready                (m_axis_tready),
     .m_axis_tdata                 (m_axis_tdata),
