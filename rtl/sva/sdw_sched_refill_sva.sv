@@ -130,11 +130,13 @@ module sdw_sched_refill_sva
       !(ovf_flight_valid_q[0] && (ovf_flight_ctx_q[0] == ovf_ctx)) &&
       !(ovf_flight_valid_q[1] && (ovf_flight_ctx_q[1] == ovf_ctx)));
 
-  // Past its patience an overflow search gives way only to events and clears
+  // Past its patience an overflow search gives way only to events and clears.
+  // It asks in even cycles only, and the S+3 slot of a dropped event stays
+  // idle, so neither the slide engine nor the walk may take a cycle it asks.
   ovf_urgent_wait_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    refill_ovf_find_urgent |->
-      (owner_s0 inside {OwnRefill, OwnEvent0, OwnEvent1, OwnClear}));
+    refill_ovf_find_urgent && refill_ovf_find_valid |->
+      !(owner_s0 inside {OwnSlide, OwnSnap}));
 
   ovf_search_in_even_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) sched_refill_ovf_grant |-> !phase_odd);
