@@ -66,6 +66,7 @@ package sdw_tb_pkg;
   localparam int MaxLiveOrders   = 32768;
   localparam int CaseReportLimit = 8;
   localparam int SlideLineLimit  = 2000;
+  localparam int SlideDrainLimit = 4000;
 
   localparam logic [ApbAddrW-1:0] RegId           = 12'h000;
   localparam logic [ApbAddrW-1:0] RegVersion      = 12'h004;
@@ -201,6 +202,7 @@ package sdw_tb_pkg;
     longint from_anchor;
     longint to_anchor;
     bit     stopped;       // trigger was itself stopped
+    bit     moves;         // taken, or possibly taken, as moving levels
   } slide_t;
 
   // ---------------------------------------------------------------------------
@@ -272,6 +274,9 @@ package sdw_tb_pkg;
     int          logical_ovf[NumBooks];
     int          ovf_high;
 
+    // Book has held an overflow level since its last clear
+    bit          ovf_seen[NumBooks];
+
     function new(int unsigned seed_value);
       seed          = seed_value;
       check_latency = 1'b1;
@@ -333,6 +338,7 @@ package sdw_tb_pkg;
       for (int i = 0; i < NumBookSides; i++) slides_due[i].delete();
       for (int b = 0; b < NumBooks; b++) last_top[b] = '0;
       for (int b = 0; b < NumBooks; b++) logical_ovf[b] = 0;
+      for (int b = 0; b < NumBooks; b++) ovf_seen[b] = 1'b0;
       ovf_high = 0;
     endfunction
 
@@ -340,7 +346,7 @@ package sdw_tb_pkg;
     // and while an earlier stopped event of it has not produced its record
     function bit book_stopped(int book);
       for (int side = 0; side < 2; side++)
-        foreach (slides_due[2*book+side][i]) if (slides_due[2*book+side][i].levels > 0) return 1'b1;
+        foreach (slides_due[2*book+side][i]) if (slides_due[2*book+side][i].moves) return 1'b1;
       foreach (pending[book][i]) if (pending[book][i].stopped) return 1'b1;
       return 1'b0;
     endfunction
@@ -384,6 +390,8 @@ package sdw_tb_pkg;
         fail($sformatf("event=%0d model returned %0d beats", index, entry.beats));
         entry.beats = 1;
       end
+      if (beat[2:0] == EvClear) ovf_seen[book] = 1'b0;
+      if (entry.record_ovf > 0) ovf_seen[book] = 1'b1;
       note_slides(entry, book);
       note_jumps(entry.beat0, book);
 
@@ -419,10 +427,19 @@ package sdw_tb_pkg;
       last_top[book] = top_beat;
     endfunction
 
-    // Slides of the event just applied, and what was sliding when it came
+    // Slides of the event just applied, and what was sliding when it came.
+    // The block takes a slide as moving levels by a rule of its own, which
+    // differs from the levels the model moves in two cases. A better slide
+    // whose trigger creates a level better than the old anchor moves no
+    // level in the model. A worse slide can be taken as moving on a stale
+    // bound of the best overflow key, so it counts as moving whenever its
+    // book has held an overflow level since its last clear.
     function void note_slides(ref expect_t entry, input int book);
-      slide_t move;
-      int     slot;
+      slide_t      move;
+      int          slot;
+      top_record_t top = top_record_t'(entry.beat0);
+      longint      touch;
+      bit          touch_valid;
       entry.slid           = '0;
       entry.behind_slide   = -1;
       entry.slides_pending = slides_outstanding();
@@ -439,6 +456,12 @@ package sdw_tb_pkg;
         move.accept_cycle   = entry.accept_cycle;
         move.index          = entry.index;
         move.stopped        = entry.stopped;
+        touch_valid         = side != 0 ? top.ask_valid : top.bid_valid;
+        touch               = side != 0 ? longint'($signed(top.ask_price)) : -longint'($signed(top.bid_price));
+        if (move.to_anchor < move.from_anchor)
+          move.moves = move.levels > 0 || (touch_valid && touch < move.from_anchor);
+        else
+          move.moves = move.levels > 0 || ovf_seen[book];
         entry.slid[side]    = 1'b1;
         model_slide_count[slot]++;
         model_slides++;

@@ -548,7 +548,16 @@ module tb_top;
   endfunction
 
   task automatic wait_drained();
+    longint drained_cycle;
     while (!(source_empty() && !offer_active && scoreboard.outstanding() == 0)) @(posedge clk);
+
+    // Slides of the last triggers, replayed ones in particular, can end well
+    // after the last record. Registers are read only once they have ended.
+    drained_cycle = cycle;
+    while (scoreboard.slides_outstanding() != 0 && cycle - drained_cycle < SlideDrainLimit) @(posedge clk);
+    if (scoreboard.slides_outstanding() != 0)
+      fail($sformatf("%0d slides still running %0d cycles after the last record",
+                     scoreboard.slides_outstanding(), SlideDrainLimit));
     repeat (64) @(posedge clk);
   endtask
 
