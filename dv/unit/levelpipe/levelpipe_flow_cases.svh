@@ -12,6 +12,9 @@ longint flow_parked;
 longint flow_held_lost;
 int     flow_held_peak;
 int     flow_late [NumBooks];
+int     flow_trigger_book = -1;
+seq_t   flow_trigger_seq;
+bit     flow_trigger_late;
 
 always @(posedge clk) begin
   if (rst_n) begin
@@ -29,8 +32,9 @@ always @(posedge clk) begin
 end
 
 // Late records per book, counted by the record checker
-function automatic void flow_note_late(int book);
+function automatic void flow_note_late(int book, seq_t seq);
   flow_late[book]++;
+  if (book == flow_trigger_book && seq == flow_trigger_seq) flow_trigger_late = 1;
 endfunction
 
 function automatic void flow_expect(bit good, string what);
@@ -61,12 +65,11 @@ endtask
 // ---------------------------------------------------------------------------
 // Sixty levels 100 keys apart, then an add 1,500 keys better spills the
 // levels beyond the new window. The book's next events change ladder levels
-// inside the new window and add levels near the new touch. Their records
-// must leave on time.
+// inside the new window and add levels near the new touch. They wait behind
+// the slide and apply after it, while the trigger's record leaves on time.
 task automatic flow_better_ladder(int book, int side);
   longint base;
   int     bs;
-  int     late_before;
   longint moving_before;
   bs   = 2 * book + side;
   gen_clear(book);
@@ -74,18 +77,19 @@ task automatic flow_better_ladder(int book, int side);
   base = 400000 + 64 * longint'($urandom_range(200));
   for (int i = 0; i < 60; i++) gen_add(book, side, base + longint'(i * 100), 10 + i);
   wait_settled(20);
-  late_before   = flow_late[book];
-  moving_before = flow_moving;
+  moving_before     = flow_moving;
+  flow_trigger_book = book;
+  flow_trigger_seq  = seq_t'(gen_seq[book]);
+  flow_trigger_late = 0;
   gen_add(book, side, base - 1500, 7);
   for (int i = 0; i < 6; i++) begin
     gen_modify(book, side, base + longint'(i * 100), 0, base + longint'(i * 100), 20 + i);
     gen_add(book, side, base - 1500 + 7 + longint'(i), 3 + i);
   end
   wait_settled(40);
-  flow_expect(flow_late[book] == late_before,
-              $sformatf("%0d late records of book %0d during a better slide",
-                        flow_late[book] - late_before, book));
-  flow_expect(flow_moving > moving_before, "no moving change during a better slide");
+  flow_trigger_book = -1;
+  flow_expect(!flow_trigger_late, "trigger record late during a better slide");
+  flow_expect(flow_moving > moving_before, "no event waited during a better slide");
   check_ladder(bs, "flow better ladder");
   flow_drain(book, side, 80);
   check_ladder(bs, "flow better ladder drained");

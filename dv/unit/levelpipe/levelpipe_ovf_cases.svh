@@ -32,7 +32,8 @@ end
 // Waits for the input, the move engine and the refills to settle
 task automatic wait_settled(int extra);
   wait_idle(extra);
-  while ((u_sched.side_pending != '0) || (|u_sched.u_move.ctx_busy)) @(posedge clk);
+  while ((u_sched.side_pending != '0) || (|u_sched.u_move.ctx_busy) || (expected.size() != 0))
+    @(posedge clk);
   repeat (extra) @(posedge clk);
 endtask
 

@@ -8,6 +8,7 @@
 int     slide_case_side = -1;
 int     slide_case_deletes;
 int     slide_case_appends;
+int     slide_case_passes;
 int     slide_pulses [NumBookSides];
 
 always @(posedge clk) begin
@@ -22,6 +23,12 @@ always @(posedge clk) begin
           book_side_t'(slide_case_side) &&
           u_sched.side_moving[slide_case_side]) begin
         slide_case_deletes++;
+      end
+      if (u_sched.phase_odd_q && sched_ladder_op_valid_s3 &&
+          sched_ladder_op_s3.kind != LadAppend &&
+          int'(sched_ladder_op_s3.book) == slide_case_side / 2 &&
+          u_sched.side_moving[slide_case_side]) begin
+        slide_case_passes++;
       end
       if (ladder_sched_result_s4.valid && ladder_sched_result_s4.kind == LadAppend &&
           ladder_sched_result_s4.append_accepted &&
@@ -38,12 +45,11 @@ end
 // Deletes of ladder levels during a long spill
 // ---------------------------------------------------------------------------
 // Eighty levels 4 keys apart near the touch and 100 levels 7 keys apart at
-// the deep end of the window, few enough that the trigger's record is not
-// parked. An add 1,500 keys better than the touch starts a better slide that
-// spills the deep levels, and 30 deletes of ladder levels follow at the full
-// rate. The levels that refill the ladder lie in the part
-// of the window that both anchors share, so the side's appends must go on
-// while the engine moves its levels.
+// the deep end of the window. An add 1,500 keys better than the touch starts
+// a better slide that spills the deep levels, and 30 deletes of ladder levels
+// follow at the full rate. The deletes wait while the engine moves the
+// levels and apply after the slide, so the ladder is refilled from the part
+// of the window that both anchors share once they replay.
 task automatic slide_refill_spill(int book, int side);
   longint base;
   int     bs;
@@ -58,6 +64,7 @@ task automatic slide_refill_spill(int book, int side);
   slide_case_side    = bs;
   slide_case_deletes = 0;
   slide_case_appends = 0;
+  slide_case_passes  = 0;
   gen_add(book, side, base - 1500, 7);
   watch_start(bs);
   for (int i = 0; i < 30; i++) begin
@@ -72,7 +79,8 @@ task automatic slide_refill_spill(int book, int side);
            slide_case_deletes, slide_case_appends);
   flow_expect(slide_case_deletes >= 10,
               $sformatf("only %0d deletes met the spill", slide_case_deletes));
-  flow_expect(slide_case_appends > 0, "no append of the side while it moved");
+  flow_expect(slide_case_passes == 0,
+              $sformatf("%0d events of the book passed while the side moved", slide_case_passes));
   check_ladder(bs, "slide refill spill");
   flow_drain(book, side, 240);
   check_ladder(bs, "slide refill spill drained");
@@ -100,6 +108,7 @@ task automatic slide_refill_restore(int book, int side);
   slide_case_side    = bs;
   slide_case_deletes = 0;
   slide_case_appends = 0;
+  slide_case_passes  = 0;
   watch_start(bs);
   for (int i = 0; i < 56; i++) begin
     void'(best_key(bs, key));
@@ -114,6 +123,8 @@ task automatic slide_refill_restore(int book, int side);
            slide_case_deletes, slide_case_appends);
   flow_expect(slide_case_deletes >= 5,
               $sformatf("only %0d deletes met the restore", slide_case_deletes));
+  flow_expect(slide_case_passes == 0,
+              $sformatf("%0d events of the book passed while the side moved", slide_case_passes));
   flow_expect(slide_case_appends > 0, "no append of the side while it moved");
   check_ladder(bs, "slide refill restore");
   flow_drain(book, side, 100);

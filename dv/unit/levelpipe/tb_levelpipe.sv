@@ -367,7 +367,7 @@ module tb_levelpipe;
     // A record that waits behind a slide of its book is counted, not failed
     if (latency > (head.two_changes ? 4 : 3)) begin
       records_late++;
-      flow_note_late(int'(head.done.ev.book));
+      flow_note_late(int'(head.done.ev.book), head.done.ev.seq_num);
       if (latency > latency_max) latency_max = latency;
     end
     if (latency < 3) good = 0;
@@ -440,6 +440,7 @@ module tb_levelpipe;
   } queued_t;
 
   queued_t      pending [$];
+  queued_t      passing [NumBooks][$];
   queued_t      staged;
   bit           staged_valid;
   int           driven_total;
@@ -460,11 +461,7 @@ module tb_levelpipe;
           ordtab_sched_valid_s3 <= 1'b1;
           ordtab_sched_event_s3 <= staged.event_in;
           entry.done        = staged.done;
-          void'(pass_model.apply(staged.event_in));
-          if (!staged.event_in.ev.drop && staged.done.ev.error == ErrQtyOvf) begin
-            stale_wanted.push_back('{book: staged.event_in.ev.book,
-                                     epoch: staged.event_in.ev.epoch, cycle: cycle});
-          end
+          passing[staged.event_in.ev.book].push_back(staged);
           entry.pass_cycle  = cycle;
           entry.two_changes = staged.event_in.change0.valid && staged.event_in.change1.valid;
           driven_total      = staged.total;
@@ -486,6 +483,37 @@ module tb_levelpipe;
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
+  end
+
+  // Pass model
+  // An event of a stopped book changes nothing until it replays from the
+  // wait buffer, so the pass model takes each event at its own ladder pass
+  // rather than when it is driven.
+  always @(posedge clk) begin
+    if (rst_n && u_sched.phase_odd_q && sched_ladder_op_valid_s3 &&
+        sched_ladder_op_s3.kind != LadAppend) begin
+      int      book;
+      queued_t head;
+      book = int'(sched_ladder_op_s3.book);
+      if (passing[book].size() == 0) begin
+        failed++;
+        $display("ERROR cycle %0d: ladder pass of book %0d with no event driven", cycle, book);
+      end else begin
+        head = passing[book].pop_front();
+        if ((sched_ladder_op_s3.side != head.event_in.side) ||
+            (sched_ladder_op_s3.change0 != head.event_in.change0) ||
+            (sched_ladder_op_s3.change1 != head.event_in.change1)) begin
+          failed++;
+          $display("ERROR cycle %0d: ladder pass of book %0d out of order, seq %0d expected",
+                   cycle, book, head.event_in.ev.seq_num);
+        end
+        void'(pass_model.apply(head.event_in));
+        if (!head.event_in.ev.drop && head.done.ev.error == ErrQtyOvf) begin
+          stale_wanted.push_back('{book: head.event_in.ev.book,
+                                   epoch: head.event_in.ev.epoch, cycle: cycle});
+        end
+      end
+    end
   end
 
   int slide_moves;
@@ -794,6 +822,7 @@ module tb_levelpipe;
     model.reset();
     pass_model.reset();
     pending.delete();
+    foreach (passing[b]) passing[b].delete();
     staged_valid = 0;
     expected.delete();
     for (int s = 0; s < NumBookSides; s++) begin
