@@ -448,6 +448,11 @@ findings.
 Review of Slides That Stop Their Book
 =====================================
 
+The findings C1 to C12 above concern the held writes, deferred changes,
+parked records and placement against two anchors of the earlier slide path.
+That machinery has been removed, so the known issues they name are closed.
+Their tests stay in the suite and now run against the stop rule below.
+
 The slide path was rebuilt so that a slide that moves levels stops its own
 book after the order table. The book's events wait in a 32-event buffer in
 ``sdw_sched`` and apply after the slide, while other books keep passing at the
@@ -512,7 +517,8 @@ run that covers each one.
        and refill reads. A mix that needs every read of a bank holds one
        event start.
      - ``stop_port_share`` (slide time against 24 cycles, held-off cycles
-       counted), ``stop_bank_modify``
+       counted), ``stop_bank_modify``. The event write buffer is not built
+       (known issue K47)
    * - SR6
      - Two-beat records of other books fill the output, so replayed records
        find no free output cycle.
@@ -531,7 +537,8 @@ run that covers each one.
        levels, and no refill append that sets the top in the cycle before a
        pass of its book.
      - ``stop_fast`` (event 1 or 2 slots behind a slide that moves nothing),
-       ``make synth`` (decision path slack of at least 250 ps)
+       ``make synth`` (decision path slack of at least 250 ps, not yet run,
+       known issue K4)
    * - SR8
      - Refills frozen during a slide leave level 32 short for 15 to 21
        cycles after three executes of the touch end in a worse slide.

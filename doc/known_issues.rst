@@ -9,7 +9,8 @@ Open Items
 
 The table below lists every feature not yet built, every target not yet met
 or not yet measured, every test that fails, and every weakness found by
-reasoning or by a probe. Each line gives the reason.
+reasoning or by a probe. Each line gives the reason. Figures come from
+``make test`` on fixed seeds unless another target is named.
 
 .. list-table:: Known issues
    :header-rows: 1
@@ -19,98 +20,71 @@ reasoning or by a probe. Each line gives the reason.
      - Item
      - Reason and status
    * - K1
-     - Events of a sliding book can still wait, and slides that move levels
-       miss the 24-cycle budget.
-     - Events of a sliding book start during its slide. A change in a word
-       that the slide moves is held (a ladder level) or deferred (a level
-       below the ladder, whose record is parked) and lands once the slide
-       ends. A record still waits when it is parked behind a deferred change,
-       while its book is blocked because its spill could fill the overflow
-       store, while its waiting context applies deferred changes, while two
-       sides of its book move or another slide of it is expected, and behind
-       the credit block of K33. A better slide searches and spills in rounds
-       one after the other, so a slide of at most 4 levels takes about 26
-       cycles from its trigger's acceptance on average, of which about 10
-       pass before the decision. This is the third look at the figure, and no
-       local change fits the budget. In ``uc3_walk`` (seed 22) 2,988 of
-       12,879 slides of at most 4 levels took over 24 cycles (at most 59),
-       2,378 records came late (at most 39 cycles, 904 of them behind a slide
-       of their own book) and ``s_axis_tready`` was low for 1,821 cycles with
-       a beat offered, where the design that held the sliding book had 12,381
-       late records and 10,485 such cycles. ``slide_flow_rate`` (seed 34)
-       gives 1,435 of 4,621 slides over 24 cycles (at most 66), 6,372 late
-       records (at most 57 cycles) and 7,015 held-off cycles. In
-       ``slide_dr5`` (seed 31) every record came within 8 cycles, while its
-       two 4-level spills took 46 and 44 cycles.
+     - Events stopped by their own book's slide wait for free pass slots, and
+       the wait buffer then fills under full-rate traffic of other books.
+     - A stopped event replays only in an odd pass cycle that no started
+       event takes, or in the slot of a new event of its own book, which then
+       waits behind it. At one beat every 2 cycles from other books no such
+       slot exists, so a book's backlog drains one for one until the input
+       pauses or the full buffer stops the input. The replays in even ladder
+       cycles that refills leave are not built, because they need the level
+       store slots, the write port and the second overflow slot in both
+       phases. In ``uc3_limit_move`` (seed 21) 19,966 events were stopped
+       (at most 315 cycles), ``s_axis_tready`` was low for 15,161 cycles with
+       a beat offered, and 8,435 records of books that were not stopped came
+       later than 10 cycles (at most 35), because the input block holds beats
+       of every book in the skid buffer. ``defer_better`` (seed 40) has
+       stopped events that waited up to 7,234 cycles, and ``errors`` (seed 4)
+       keeps book 9 stopped from event 9,932 on (5,711 events, up to 1,307
+       cycles).
    * - K2
-     - Refills from the overflow store are slower than from the level store.
-     - Overflow searches of different refill contexts overlap, each result
-       returns two cycles after its grant, and a search that has waited 4
-       cycles goes ahead of the move engine and held writes. In the
-       ``levelpipe`` unit test (seeds 1 to 3) case ovf_pair refilled two sides
-       from the overflow store with lags of up to 188 cycles (6 of 41 over 8
-       cycles), and case ovf_tail with levels 4,700 ticks apart lagged more in
-       2 of 3 seeds than before the overlap, which is not traced. At the top
-       level the refill time is dominated by slides (K28, K34).
+     - Refills from the overflow store miss the 8-cycle figure.
+     - A refill from the overflow store is a find-first-after-key of the side.
+       In the ``levelpipe`` unit test the cases ovf_tail without slides reach
+       14 cycles (5 of 13 over 8) and ovf_pair reaches 188 cycles, where the
+       refills wait for slides of their side. The cause of the 14 cycles is
+       not traced. ``deep_refill`` fails on this (up to 11 cycles before it
+       stops on held-off input). This is the third attempt at the figure.
    * - K3
      - A snapshot walk has no time limit.
      - The walk holds no book. It reads in cycles that events, refills and
        slides leave, and a walk record normally takes only an output beat that
        no event record needs, so a walk advances only as traffic allows. It
-       also waits while a slide or held write of the side it walks is pending.
-       In the ``snap`` unit test (seeds 1 to 4) walks took 321 to 371 cycles
-       on average and at most 2,501, and with ``m_axis_tready`` high no event
+       also waits while a slide of the side it walks is pending. In the
+       ``snap`` unit test (seeds 1 to 4) walks took 321 to 371 cycles on
+       average and at most 2,501, and with ``m_axis_tready`` high no event
        record was delayed.
    * - K4
      - ``make synth`` of the whole block has not completed, so no timing
        figure for the whole block exists.
-     - ``make synth`` now synthesizes each unit alone and times the joined
-       netlist, because single Yosys runs of the whole block were stopped for
-       lack of memory five times (flat over 10 GB, hierarchical runs after 14
-       minutes to 2 h 12 min). Seven units and the top's own netlist were
-       synthesized that way at full size. The scheduler's runs never ended,
-       because Yosys took the refill read register ``read_ctx_q`` for a
-       35-input state machine. It is now marked ``fsm_encoding = "none"``,
-       and a run of the scheduler as it stood before the last changes of the
-       deferred changes and anchors then passed coarse synthesis in 27
-       minutes at a peak of 7.6 GB. Its technology mapping (a 209 MB netlist
-       into abc) had run for over 45 minutes when this list was written, so
-       the joined timing has not been run. The eight refill contexts hold
-       2,461,416 of the scheduler's 2,556,661 multiplexer bits before
-       mapping, in chains that each return a whole 844-bit context, and the
-       park buffer writes its array at variable indices. Both should be
-       restructured. Units alone (``make synth TOP=...``, slow corner) give
-       the figures below. The full-size ladder (591,176 cells, 98,221 flops)
-       has +1,068.4 ps from flop to flop and +180.5 ps from its pass request
-       port. The deep store (114,596 cells, 4,152 flops, 1,056 macros) has
-       +832.3 ps from flop to flop and +276.1 ps from its ports, because
-       find-next now scans the summary for a start inside and below the
-       window at once. Egress has +479 ps, regs +181 ps and ordtab +478 ps
-       once nets driving the RAM macros were buffered, and ingress +1,686 ps
-       from flop to flop and +130 ps overall. The overflow store (339,687
-       cells, 24,486 flops) has +885.5 ps from flop to flop. Its op path
-       from the scheduler's flops was estimated at about +487 ps by a
-       synthesis of a simplified copy of the scheduler's placement and port
-       logic. The drop of an event by a wrap found in S+5 no longer selects
-       the port's owner or fields, because the wrap flag leaves the deep store
-       1,373 ps after the edge, but the flag still gates the port's request,
-       the ladder commit and the refill contexts, and those paths are
-       untimed. Because the macros are black boxes, nets driving macro pins
-       are not buffered by synthesis, and ``syn/report.sh`` lists those paths
-       apart from the flop-to-flop paths. ``make pnr`` does not exist yet.
+     - ``make synth`` synthesizes each unit alone, the refill context apart
+       from the scheduler, and times the joined netlist. On the design before
+       the slide rebuild the scheduler without its contexts gave 350,314
+       cells and 27,023 flops, and with its eight old contexts 1,219,450
+       cells and -14,404.5 ps of setup slack, through about 435 chained cells
+       of one context (``make synth-unit UNIT=sdw_sched``). The rebuilt refill
+       contexts hold 77,208 multiplexer bits where the old ones held
+       4,316,888, but the mapping of the rebuilt refill engine did not finish
+       in 79 minutes at 8.8 GB. The overflow store, level store and ladder
+       were not synthesized again, the rebuilt scheduler was not synthesized,
+       and the joined timing has not run. Earlier unit figures (slow corner):
+       ladder +1,068.4 ps and deep store +832.3 ps from flop to flop, egress
+       +479 ps, regs +181 ps, ordtab +478 ps, ingress +130 ps overall. The
+       wait buffer alone has +532.6 ps overall and the high-water unit
+       +781.8 ps (``make synth TOP=...``). ``make pnr`` does not exist yet.
+       This item has had more than two attempts.
    * - K5
-     - Coverage and formal proofs are not built, and the two waived mutant
-       rows are not proved equivalent.
+     - Coverage and formal proofs are not built, and the mutant table is not
+       fully run on the rebuilt design.
      - The invariants of the requirements are asserted in simulation only.
-       ``make mutants`` runs in ``.ci/run``. Its pass in the final
-       ``.ci/run`` killed 28 of the 30 rows in 509 s. M12 and M26 survive and
-       carry the two waivers as equivalent by argument. eqy proved M26
-       equivalent on the find-next unit before its rewrite (all 2,683
-       partitions, 33 minutes), but leaves 12 of 2,751 partitions unproved on
-       the current unit, and the M12 proof was stopped after 17 minutes while
-       still partitioning (``make mutants-proofs``). M12's argument was
-       written before the latest changes of the refill engine and has not
-       been checked against them.
+       M25 and M30 left the table with the refill context's rewrite, and M32
+       and M33 were drawn on the rebuilt design. They are not in CI yet,
+       because their checks have been run only outside the table's own test
+       (both killed by ``uc1_mixed`` and ``drain``). M12 and M26 carry the
+       two waivers. eqy left M26 undecided on the current find-next unit, and
+       M12's argument has not been checked against the rebuilt refill
+       contexts. The ``refill_tail_default`` bounded check was undecided
+       after 15 minutes.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
@@ -119,34 +93,30 @@ reasoning or by a probe. Each line gives the reason.
        burst beat start 3 cycles after acceptance and break the 10-cycle
        bound.
    * - K7
-     - Reserve refill time under price-changing modifies whose levels all lie
-       in one bank of the level store.
-     - The level store has two banks split by key bit 0, and a search now
-       follows a refill context that is full while the ladder is short. This
-       is the second attempt at the figure. ``modify_stream`` (seed 3) left no
-       visible deficit in 19,951 modifies (11 before), and in the
-       ``levelpipe`` unit test no moved level waited over 8 cycles (0 of 498,
-       at most 4). A stream whose levels all lie in one bank still leaves one
-       read cycle per level taken, so in the unit case modify_bank with 48
-       levels every level was refilled late (398 of 398, at most 14 cycles).
-       Modifies whose old and new levels both lie below the ladder can keep
-       one bank busy in every cycle and hold a refill off without a bound
-       (review finding B4).
+     - Refill waits are bounded by holding event starts.
+     - A refill read or overflow search refused for 4 cycles in a row raises
+       a request that holds one event start, at most once every 9 cycles, so
+       no refill waits more than 15 cycles (asserted). The held start can
+       hold ``s_axis_tready`` low. A stream whose levels all lie in one bank
+       still leaves one read cycle per level taken, so the ``levelpipe`` case
+       modify_bank with 48 levels refills every level late (at most 14
+       cycles). ``stop_bank_modify`` (seed 52) fails on refill time.
    * - K8
      - The anchor release case is reproduced at unit level only.
      - The ``levelpipe`` cases ovf_gap and ovf_tail drain sides whose last
        levels lie only in the overflow store at the full rate, with events
-       arriving while refills are in flight. Every result equals the unit's
-       model, the settled ladder equals the model's best 34 levels, and no
-       book goes stale. The top-level ``empty_ladder`` test reaches the case
-       and fails (K26).
+       arriving while refills are in flight. The top-level ``empty_ladder``
+       test reaches the case and fails on latency (K24).
    * - K9
-     - Order-table entries of events behind an event that finds the overflow
-       store full.
-     - Events of the same book already past the order table still write
-       their table entries, while the model leaves them out. The book is
-       stale, so this shows only as stash occupancy until the book is
-       cleared.
+     - Order-table entries of a book made stale by the level pipeline count
+       as live until its stale flag reaches the order table.
+     - Ways and stash entries of a stale book count as free, as those of an
+       old epoch do, and a stale book's later events no longer write the
+       table. A book made stale by ERR_OVF_FULL or ERR_QTY_OVF is seen as
+       stale by the order table a few cycles after the causing event, while
+       the model makes it stale at once. No top-level test has one book take
+       a stale book's ways or stash entries. Only the model's self-test and
+       the ``ordtab`` unit test cover it.
    * - K10
      - The scrubber pass-start hazard (review finding S7) is tested by a
        sweep whose sensitivity is limited.
@@ -158,7 +128,8 @@ reasoning or by a probe. Each line gives the reason.
        is released, so the sweep would miss most such faults.
    * - K11
      - Unit reference models of the order table, ladder, overflow store,
-       registers and snapshot walk were written by the units' designers.
+       registers, snapshot walk, slide engine, wait buffer and high water
+       were written by the units' designers.
      - They follow the specification, not the RTL, but are not independent of
        their designers. The top-level reference model is independent.
    * - K12
@@ -171,45 +142,23 @@ reasoning or by a probe. Each line gives the reason.
      - ``slide_drain`` and case S2 of ``slide_corners`` check every record
        and then empty the book so that every level shows as the touch. They
        take no snapshot.
-   * - K14
-     - A level lost by a spill is reported with the book's next record when
-       other books take more than 64 overflow entries between the trigger and
-       the spill.
-     - The record of a better slide is parked when the overflow occupancy plus
-       the side's levels outside the overflow store exceeds 192, one cycle
-       before the trigger. Events of the book already started behind the
-       trigger are applied, where the model treats them as events of a stale
-       book (review finding A10). ``ovf_fill`` reports all three of its spills
-       on the spilling event. ``double_loss`` (seed 38) fails on this with 79
-       record mismatches, and CNT_ERR reads 7 after its second round where the
-       model gives 6.
    * - K15
      - A modify with both changes deeper than the window that wraps a
        quantity or finds the overflow store full does not drop the book's
        next event if that event starts two cycles later.
      - The second change's result returns in S+6, after the next event's
-       ladder pass in S+3 has committed.
-   * - K16
-     - An append pass takes the fast path only while no event of its book is
-       between its start and its last store write.
-     - The fast path's change checks cover only the events of an event pass,
-       and an append can meet events of its book at any stage, so otherwise it
-       takes the move engine. How often appends take the fast path is not
-       measured.
+       ladder pass in S+3 has committed. The wrap flag of level store slot A
+       still drops the next event of the book combinationally in S+3, so the
+       flag's path from the macro is untimed (K4).
    * - K17
-     - OVF_LEVEL's high water can differ from the model's.
-     - The model takes the high water once per event in acceptance order,
-       after the event's slide, as the Overflow Store section of the
-       specification counts occupancy. The store counts every cycle, so a
-       level that an event creates deeper than the window and its own slide
-       then restores is counted, and the ``errors`` test (seed 4) reads
-       0x0002_0000 where the model gives 0x0001_0000. Because other books
-       pass a sliding book, a change of another book can also land before a
-       spill accepted ahead of it, so the peak is lower than the model's
-       (``held_many`` 141 against 144, ``slide_many_sides`` 40 against 41 in
-       one phase). ``slide_corners`` reads 8 against 9, perhaps because a
-       clear cancels a spill that the model counts, which is not traced. The occupancy always equals the model's. The specification
-       has not decided which order the high water follows.
+     - The OVF_LEVEL high water can exceed the store's 256 entries.
+     - The high water is taken over per-book counts that change only at the
+       book's records, as the specification defines it, so it equals the
+       model in every test. Counts of different books are taken at different
+       records, and an entry that an event takes and its own slide frees
+       again counts until the book's next record, so the sum can pass the
+       store size (``defer_better`` reads 84 where the store never held more
+       than 7). The field saturates at 511.
    * - K20
      - The walk's window search starts strictly after the anchor key.
      - The walk's find-next requests carry no ``first`` flag, and its first
@@ -228,42 +177,36 @@ reasoning or by a probe. Each line gives the reason.
        Epoch Reuse section. The test reports stalls and latency and does not
        check them.
    * - K22
-     - A late record's cause is inferred, and slide latency is measured at an
-       internal net.
-     - The slide tests list every record over 10 cycles with the slides of
-       its own and of other books pending when it was accepted, and do not
-       tell apart the specification's exception for a record that waits for a
-       refill. They take the end of a slide from the pulse of
-       ``sched_regs_slide`` inside ``sdw_top`` and match pulses to the
-       model's slides in order per book side.
+     - Which events are stopped is inferred by the testbench, and slide time
+       is measured at an internal net.
+     - The scoreboard counts a book as stopped from the acceptance of a
+       trigger whose slide moves levels until that slide's pulse of
+       ``sched_regs_slide`` inside ``sdw_top``, and behind any stopped event
+       of the book still without its record. It takes a worse slide as
+       moving whenever its book has held an overflow level since its last
+       clear, which is wider than the design's rule, so some events that the
+       design does not stop escape the 10-cycle check. Slides triggered by a
+       stopped event are printed apart and not checked against 24 cycles.
    * - K23
      - The ladder's registered write-back has had no independent review.
      - The pass result is written back one cycle later with a same-book
        bypass. It keeps the ports and the stage plan, and its unit test
        counts chained passes and selections taken from the result register.
    * - K24
-     - Five top-level tests fail on the slide budget, latency, held-off input
-       or the OVF_LEVEL high water. They are ``uc3_limit_move``,
-       ``uc3_walk``, ``slide_corners``, ``slide_drain`` and
-       ``sliding_cases``.
+     - Top-level tests that fail on figures with every record exact.
      - They stay in the suite and are listed in ``dv/tb/known_failures``, so
-       ``make test`` reports them without failing. Every record of each
-       equals the model. ``uc3_limit_move`` (seed 21) matched all 790 slides
-       to their pulses with CNT_SLIDE and OVF_LEVEL equal to the model, but
-       403 of the 740 slides that moved at most 4 levels took over 24 cycles
-       (at most 59), 2,078 records came later than 10 cycles (at most 61, 953
-       of them behind a slide of their own book) and ``s_axis_tready`` was low
-       for 1,845 cycles with a beat offered (K1). Before events of a sliding
-       book were let through, these figures were 578 slides (at most 71),
-       5,084 late records (at most 69) and 6,445 cycles. ``uc3_walk`` is
-       described in K1. ``slide_corners`` (74 slides matched, 9 over 24
-       cycles, at most 41, 55 late records, at most 41 cycles) reads an
-       OVF_LEVEL high water of 8 where the model gives 9, and
-       ``sliding_cases`` (records at most 29 cycles late) reads 21 where the
-       model gives 20 (K17). In ``slide_drain`` the slowest slide took 337
-       cycles, 209 records came late (at most 344 cycles, 52 behind the slide
-       of their own book and 157 with no slide pending), and 74 of 211
-       deletes left a visible deficit for up to 423 cycles (K34).
+       ``make test`` reports them without failing. ``uc3_limit_move``,
+       ``uc3_walk``, ``slide_corners``, ``sliding_cases``, ``errors``,
+       ``slide_dr1``, ``slide_flow_rate``, ``slide_refill``,
+       ``clear_behind_defer``, ``empty_ladder``, ``stop_walk`` and
+       ``stop_fast`` fail on records of books that were not stopped over 10
+       cycles or on held-off input (K1). ``held_many`` (slides of 2 levels
+       took 27 to 47 cycles), ``window_empty`` (up to 30 cycles) and
+       ``stop_port_share`` (25 and 40 cycles with price-changing modifies of
+       every other book) fail on the 24-cycle budget when slides share the
+       engine's ports. ``deep_refill``, ``stop_sweep`` and
+       ``stop_bank_modify`` fail on refill time (K2, K7).
+       ``stop_empty_reset`` fails on held-off input and one late record.
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.
@@ -271,110 +214,124 @@ reasoning or by a probe. Each line gives the reason.
        them in a second build without the checker, which kills a write enable
        that ignores ``full``. No document states that the FIFO drops such a
        push.
-   * - K26
-     - ``empty_ladder`` fails on slide time.
-     - Sides whose last near levels are deleted at full rate while the anchor
-       slides and restores overflow levels. All 1,408 records equal the model
-       and came within 8 cycles, and no ladder ran empty above levels, but 9
-       of 56 slides of at most 4 levels took over 24 cycles (at most 58), and
-       8 deletes left a visible deficit for up to 7 cycles (K1).
-   * - K27
-     - ``window_empty`` fails on slide time and latency.
-     - Sides whose window empties while the overflow store holds their levels
-       slide to their first overflow level. All 472 records, CNT_SLIDE (30)
-       and OVF_LEVEL equal the model, but 6 of 16 slides of at most 4 levels
-       took over 24 cycles (at most 142), and 4 records came late (at most 54
-       cycles, K1).
-   * - K28
-     - ``deep_refill`` fails on refill time and latency.
-     - Sides drained through levels whose deeper half lies in the overflow
-       store. All 772 records equal the model and no ladder ran empty above
-       levels, but 138 of 406 deletes and executes left a visible deficit for
-       up to 341 cycles against the 8-cycle figure, and 106 records came late
-       (at most 107 cycles). Each delete of a far level starts a slide, and
-       the side's levels in the overflow store wait for that slide to end
-       (K34).
-   * - K31
-     - A clear right behind an event with a deferred change sends that
-       event's record without its level values (review finding C4).
-     - The clear drops the book's deferred changes and releases their parked
-       records as they stand, and its store clear removes the level the
-       change needs. The clear can start 2 cycles behind the change, before
-       the change is known to defer, so no ingress block can stop it. A fix
-       must keep the book's levels until its deferred changes are evaluated,
-       while the slide may still be moving the level between the stores.
-       ``clear_behind_defer`` (seed 35) reaches it, and the checker
-       ``record_released_with_levels`` stops the run at the first such round.
-       Run past the checker, 32 of its 60 rounds sent the record with count
-       and quantity 0.
-   * - K32
-     - An error found when a deferred change is applied comes after later
-       events of the book (review finding C5).
-     - A quantity wrap or a full overflow store found by the apply marks the
-       parked record and makes the book stale, but events of the book that
-       started behind the deferred one were already applied, where the model
-       drops them. This is the case of K14 and K15 for deferred changes.
-       ``defer_errors`` (seed 36) reaches it, and the checker
-       ``no_event_applied_behind_deferred_error`` stops the run at the first
-       such event. Run past the checker, it gave 24 record mismatches, some
-       of them from K39.
-   * - K33
-     - One sliding book can hold the input of every book (review finding C7).
-     - Every book is blocked at ingress while the held-write buffer, the
-       deferred queue or the park buffer (16 entries each) would have fewer
-       than 6 free entries, and the deferred queue applies its entries in one
-       order for all sides, so an entry waits behind that of a side still
-       moving. Adds at about 10 new prices during a limit move can take the
-       held credit.
-   * - K34
-     - Levels of a sliding side outside the part of the window that both
-       anchors keep are not refilled until its slide ends (review finding
-       C9).
-     - A sliding side refills from the keys in [max(*A*, *P*), min(*A*, *P*) +
-       4,095]. The restore or spill range, the side's overflow levels, and
-       sides with a held write in a store or a deferred change wait, and the
-       engine kills the side's refills when it plans. ``slide_flow_rate``
-       (seed 34) had 403 of 45,527 deletes and executes leave a visible
-       deficit, for up to 16 cycles (435, up to 31 cycles, before sliding
-       sides refilled). In ``slide_refill`` (seed 39) 85 deletes and
-       executes of sliding sides left a deficit over 8 cycles (at most 37).
-       K28 and K24 (``slide_drain``) show the effect on drains that reach the
-       overflow store.
-   * - K36
-     - A held level that later drops out of the ladder could be read stale
-       (review finding C3).
-     - Every change of an event probes the held writes in S+3 and takes a
-       held entry's level, and the checker ``held_level_never_bypassed``
-       asserts in every test that no store write bypasses a waiting held
-       write. ``held_drop`` (seed 37) builds the case in 16 rounds and every
-       record and walk equals the model, so no failing sequence is known. It
-       is not proved.
-   * - K39
-     - A change 2 cycles behind a better slide's trigger is placed under the
-       old anchor.
-     - When the spill then fills the overflow store, the trigger's record
-       carries the error and the new level of the later event is kept, where
-       the Window section gives the error to the event that creates the
-       level. ``defer_errors`` and ``double_loss`` show it.
-   * - K41
-     - A level lost after the last record of its book before a clear is
-       reported on no record.
-     - The clear drops the lost-level mark, because a clear's record must
-       carry no error of the old book, so ERR_OVF_FULL can count lower than
-       the model. ``double_loss`` (seed 38) shows events applied behind a
-       lost spill level (K14), with 79 record mismatches, and these hide
-       whether two losses in one cycle are both counted. Both losses are kept
-       per book by design, and the checkers ``lost_level_marked`` and
-       ``lost_mark_kept`` hold in every test.
-   * - K42
-     - A refill issued in the S+4 cycle of an event with a held or deferred
-       change on a side that is not sliding survives that cycle's kill.
-     - Found by reasoning, and no test reaches it.
    * - K43
-     - The ``deepfind`` unit test assumes the level store's leaf timing.
+     - The ``deepfind`` unit test assumes the level store's leaf timing, and
+       no unit test reads the engine's leaf-word port.
      - The summary bit is taken to change at the end of the update cycle and
        the leaf word one cycle later, as the Level Store and Refill section
-       states, and this is not checked against ``sdw_deep``. A search that
-       meets an update emptying a word of its side in its request cycle is
-       checked only as a prefix of the occupied keys with the exhausted flag
-       set (about 1,100 searches per seed).
+       states, and this is not checked against ``sdw_deep``. The engine's
+       leaf reads are checked only through the ``move`` unit test, which runs
+       the real level store.
+   * - K44
+     - A worse slide that moves nothing can stop its book.
+     - The decision compares the arriving range with a registered lower bound
+       of the side's best overflow key, which an overflow delete does not
+       raise. A slide judged to move levels then runs an engine context that
+       restores nothing, and the book's events wait (K1). How often this
+       happens is not measured.
+   * - K45
+     - Events behind a refill append into an empty ladder of their book wait
+       like stopped events.
+     - Such an append can set the top and switch the anchor after the book's
+       next event was placed, so that event is pushed into the wait buffer
+       and placed again when it replays.
+   * - K46
+     - The drain block of a book with a short ladder still holds its beats at
+       ingress.
+     - A book is blocked at ingress while one of its sides has fewer than 4
+       ladder levels, an unfinished refill and more levels than its ladder
+       holds. Beats of other books pass, so the order table sees events of
+       different books in another order than their acceptance, and stash
+       placement can then differ from the model. No test has shown it.
+   * - K47
+     - The slide engine's port shares are not the architecture's.
+     - Engine writes take store slot B in even cycles that the event leaves,
+       and no event write buffer exists, so a restore writes one level every
+       2 cycles and a restore of more than 4 levels takes over 24 cycles
+       (move unit test: 5 levels in 26 cycles). Engine leaf reads hold
+       find-next starts for one cycle. When the store is full during a
+       spill, a shallower level can be kept after a deeper one was lost in
+       two cases: another book frees an overflow entry during the spill, or
+       the event before the trigger adds a leaving level that lands in S+5.
+       The book is made stale in both.
+   * - K48
+     - Pending slides start lowest side first.
+     - A side whose slide finds all four contexts busy waits with no fairness
+       bound among pending sides. ``stop_many_books`` reports the fifth
+       slide's time only.
+   * - K49
+     - Every event pass that does not commit kills its side's refill
+       contexts, and a sliding side's refill searches resume one cycle after
+       the slide ends.
+     - Both cost refill time on error paths and after slides only.
+   * - K50
+     - A clear right after a spill that lost levels leaves ERR_OVF_FULL
+       unset.
+     - The lost level is reported on the book's next record, and a clear's
+       record carries no error of the old book, so the sticky error of the
+       loss is never raised, which the requirements' rule for a full overflow
+       store does not allow.
+   * - K51
+     - Record mismatches in ``defer_errors`` and ``stop_ovf_full``.
+     - ``defer_errors`` (seed 36) has 14 record mismatches in 1,400 records
+       and ``stop_ovf_full`` (seed 45) one, where its spill lost no level
+       because the store was not full when the spill inserted. Neither was
+       traced this round, so a data fault is not excluded.
+   * - K52
+     - Files above the size the team's rules allow.
+     - ``sdw_sched.sv`` (1,385 lines with its port list) and
+       ``sdw_sched_refill_ctx.sv`` (952 lines) should be split, and the RTL
+       (about 12,800 lines without checkers) is above the 7,000 to 9,000
+       lines the requirements expect.
+   * - K53
+     - The CI time is an estimate.
+     - The parts of ``make -k lint test elab mutants`` were timed on a loaded
+       machine and the whole command has not been timed on a free one. The
+       one-million-event ``uc1_mixed`` alone takes about 8 minutes of one
+       core.
+
+Closed Items
+============
+
+The table below lists the items that the rebuild of the slide path closed
+and what closed them.
+
+.. list-table:: Closed items
+   :header-rows: 1
+   :widths: 6 44 50
+
+   * - ID
+     - Item
+     - Closed by
+   * - K14
+     - A level lost by a spill was reported with the book's next record only
+       when other books took many overflow entries.
+     - A spill's lost level is now always reported on the book's next
+       record, and events of the book wait behind the slide.
+       ``double_loss`` passes with every record exact.
+   * - K16
+     - The fast path of an append pass.
+     - The decision runs on every pass against registered bounds (K45 gives
+       the one remaining rule for appends).
+   * - K26, K27, K28
+     - ``empty_ladder``, ``window_empty`` and ``deep_refill`` failed on slide
+       and refill time.
+     - They now fail on the items of K24, K1 and K2 and are listed there.
+   * - K31, K32, K36, K39, K41, K42
+     - Faults of held writes, deferred changes, parked records and placement
+       against two anchors.
+     - The held-write buffer, deferred queue, park buffer and placement
+       against two anchors were removed. Every change is placed against one
+       anchor, and an event of a sliding book waits before it changes
+       anything. K50 and K51 are what remains on the same tests.
+   * - K33
+     - One sliding book could hold the input of every book through the
+       credit block.
+     - The per-book credit block was removed. The input now stops only when
+       the shared wait buffer is full (K1).
+   * - K34
+     - Levels of a sliding side outside the shared window part were not
+       refilled until the slide ended.
+     - A stopped book's events no longer drain its ladder during the slide,
+       so its reserve need not be refilled then. Refill time after slides is
+       part of K2 and K49.

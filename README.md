@@ -14,10 +14,9 @@ deeper levels in a shared overflow store.
  (256-bit    | sequence,   |   | 2 x 8,192  |   | one ladder pass a cycle,  |   | records,   |    (256-bit
   events)    | stale,      |   | sets x 4   |   | level store, find-next,   |   | snapshot   |     records)
              | epochs,     |   | + stash,   |   | refills, anchor slides,   |   | walk       |
-             | hold buffer |   | scrubber   |   | overflow store (256)      |   |            |
+             | hold buffer |   | scrubber   |   | wait buffer (32 events),  |   |            |
+             |             |   |            |   | overflow store (256)      |   |            |
              +-------------+   +------------+   +---------------------------+   +------------+
-                   ^ hold a book while a record of it waits    |
-                   +-------------------------------------------+
  APB ------> regs (status, stale bits, sticky errors, counters, snapshot request, irq)
 ```
 
@@ -38,13 +37,16 @@ deeper levels in a shared overflow store.
   patched by the events that pass them.
 - A 256-level overflow store shared by all books for levels deeper than their
   window. Anchors slide in 64-tick steps when the touch leaves the guard
-  band. A slide with nothing to move switches the anchor without stopping any
-  event. A slide that moves levels spills them to or restores them from the
-  overflow store in one of four slide contexts, while events of every book,
-  its own included, keep starting. A change of the sliding book in a word the
-  slide moves is held or deferred until the slide ends, and a record that
-  needs such a deferred level waits in a park buffer. Refills continue into
-  the overflow store when a side's window holds no further level.
+  band. A slide with nothing to move switches the anchor in time for the
+  book's next event. A slide that moves levels stops its own book after the
+  order table: the book's later events wait in a 32-event buffer shared by
+  all books and apply in order after the slide, while other books keep
+  passing. One of four slide contexts reads the leaving leaf words directly
+  and spills their levels to the overflow store, or restores the arriving
+  levels from it. Stopped events replay only in pass slots that started
+  events leave (see the known issues, K1).
+- Refill contexts of field-wise registers, with every refill read's wait
+  bounded by holding one event start.
 - Snapshot walk of one book through APB, read in the cycles that events leave
   without holding any book, with its records in the same stream as the book's
   event records.
