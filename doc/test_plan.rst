@@ -248,9 +248,10 @@ stop_bank_modify    52    Price-changing modifies whose levels lie   Stop checks
                           rate, with a ladder delete every 8 slots
 ==================  ====  =========================================  ==============================
 
-Tests 35 to 40 do not check the latency limit, because a record parked behind
-a deferred change has no latency bound and the scoreboard cannot tell those
-records apart. Every test turns the input stall check off. Tests 41 to 52 use
+Tests 35 to 40 were written for the held writes and deferred changes of an
+earlier slide path, which no longer exist. They keep their stimulus, events
+of a book meeting its own slide, and check the latency limit for events that
+are not stopped. Every test turns the input stall check off. Tests 41 to 52 use
 the stop checks of section 3.10 in place of the latency limit.
 
 Every test also measures the refill time of section 3.8.
