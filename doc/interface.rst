@@ -807,3 +807,8 @@ every level at or better than the horizon is in the ladder. While fewer than
 the occupancy bitmap after the horizon and appends up to two levels per
 search. Level 32 is refilled at once from the reserve, and the reserve within
 8 cycles.
+
+A refill of the ladder reserve waits at most 15 consecutive cycles for a
+level store read or an overflow search. When events refuse it for 4 cycles in
+a row, the block starts no event in the next start slot, at most once every 9
+cycles, and ``s_axis_tready`` can then be low for that slot.
