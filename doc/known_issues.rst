@@ -33,7 +33,13 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        (at most 315 cycles), ``s_axis_tready`` was low for 15,161 cycles with
        a beat offered, and 8,435 records of books that were not stopped came
        later than 10 cycles (at most 35), because the input block holds beats
-       of every book in the skid buffer. ``defer_better`` (seed 40) has
+       of every book in the skid buffer. ``uc3_walk`` (seed 22, 300,000
+       events) stopped 100,911 events (at most 1,037 cycles) and held the
+       input off for 20,073 cycles. Every record of both tests equals the
+       model. Slides of at most 4 levels whose trigger was not itself stopped
+       end within 18 cycles of the trigger's acceptance in
+       ``uc3_limit_move`` and within 20 in ``slide_dr5`` and
+       ``stop_spill_restore``. ``defer_better`` (seed 40) has
        stopped events that waited up to 7,234 cycles, and ``errors`` (seed 4)
        keeps book 9 stopped from event 9,932 on (5,711 events, up to 1,307
        cycles).
@@ -100,7 +106,10 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        hold ``s_axis_tready`` low. A stream whose levels all lie in one bank
        still leaves one read cycle per level taken, so the ``levelpipe`` case
        modify_bank with 48 levels refills every level late (at most 14
-       cycles). ``stop_bank_modify`` (seed 52) fails on refill time.
+       cycles). ``stop_bank_modify`` (seed 52) fails on refill time, and
+       ``modify_window`` (seed 28), which passed before the bound was added,
+       now fails because a held start delays records of other books to 12
+       cycles and holds the input off for 3 cycles.
    * - K8
      - The anchor release case is reproduced at unit level only.
      - The ``levelpipe`` cases ovf_gap and ovf_tail drain sides whose last
@@ -193,20 +202,22 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        bypass. It keeps the ports and the stage plan, and its unit test
        counts chained passes and selections taken from the result register.
    * - K24
-     - Top-level tests that fail on figures with every record exact.
+     - Top-level tests that fail on figures.
      - They stay in the suite and are listed in ``dv/tb/known_failures``, so
-       ``make test`` reports them without failing. ``uc3_limit_move``,
+       ``make test`` reports them without failing. Every record of each
+       equals the model except in the two tests of K51. ``uc3_limit_move``,
        ``uc3_walk``, ``slide_corners``, ``sliding_cases``, ``errors``,
        ``slide_dr1``, ``slide_flow_rate``, ``slide_refill``,
-       ``clear_behind_defer``, ``empty_ladder``, ``stop_walk`` and
-       ``stop_fast`` fail on records of books that were not stopped over 10
-       cycles or on held-off input (K1). ``held_many`` (slides of 2 levels
-       took 27 to 47 cycles), ``window_empty`` (up to 30 cycles) and
-       ``stop_port_share`` (25 and 40 cycles with price-changing modifies of
-       every other book) fail on the 24-cycle budget when slides share the
-       engine's ports. ``deep_refill``, ``stop_sweep`` and
-       ``stop_bank_modify`` fail on refill time (K2, K7).
-       ``stop_empty_reset`` fails on held-off input and one late record.
+       ``clear_behind_defer``, ``empty_ladder`` and ``stop_walk`` fail on
+       records of books that were not stopped over 10 cycles or on held-off
+       input (K1). ``held_many`` (slides of 2 levels took 27 to 47 cycles)
+       and ``window_empty`` (30 cycles) fail on the 24-cycle budget when
+       several slides share the engine's ports, and ``stop_port_share`` (25
+       and 40 cycles) when every other book sends price-changing modifies
+       (K47). ``deep_refill`` and ``stop_sweep`` fail on refill time (K2),
+       ``stop_bank_modify`` and ``modify_window`` on the refill's held
+       starts (K7), ``stop_fast`` on K44, and ``stop_empty_reset`` on 7
+       held-off cycles and one record of 15 cycles.
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.
@@ -228,7 +239,10 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        of the side's best overflow key, which an overflow delete does not
        raise. A slide judged to move levels then runs an engine context that
        restores nothing, and the book's events wait (K1). How often this
-       happens is not measured.
+       happens is not measured. A better slide whose trigger creates a level
+       better than the old window also runs an engine context, which writes
+       that level once its word is free, so ``stop_fast`` (seed 49) sees 18
+       events 2 slots behind such slides at 16 cycles.
    * - K45
      - Events behind a refill append into an empty ladder of their book wait
        like stopped events.
