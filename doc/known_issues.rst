@@ -84,10 +84,11 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        fully run on the rebuilt design.
      - The invariants of the requirements are asserted in simulation only.
        M25 and M30 left the table with the refill context's rewrite, and M32
-       and M33 were drawn on the rebuilt design. They are not in CI yet,
-       because their checks have been run only outside the table's own test
-       (both killed by ``uc1_mixed`` and ``drain``). M12 and M26 carry the
-       two waivers. eqy left M26 undecided on the current find-next unit, and
+       and M33 were drawn on the rebuilt design and are killed. On the
+       rebuilt design 18 rows were killed and the 10 rows of the ingress,
+       overflow store, ladder and register units were not run again, because
+       their files and tests did not change (``make mutants`` runs all 30 in
+       CI). M12 and M26 carry the two waivers and both survive. eqy left M26 undecided on the current find-next unit, and
        M12's argument has not been checked against the rebuilt refill
        contexts. The ``refill_tail_default`` bounded check was undecided
        after 15 minutes.
