@@ -80,41 +80,44 @@ and runs the same command.
 
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
-compared bit for bit with the C reference model. Eighteen top-level tests fail
-and are reported as known failures (`dv/tb/known_failures`, listed in
-`doc/known_issues.rst`). Thirteen of them fail on latency, slide time, refill
-time, held-off input or the OVF_LEVEL high water with every record exact. Five
-come from the tests of store hazards during a slide: `clear_behind_defer` and
-`defer_errors` stop on a checker at known data faults (K31 and K32),
-`double_loss` has 79 record mismatches (K14), and `held_drop` and
-`slide_refill` fail on slide and refill time. Their figures are marked below.
+compared bit for bit with the C reference model. Twenty-two top-level tests
+fail and are reported as known failures (`dv/tb/known_failures`, listed in
+`doc/known_issues.rst`). Twenty of them fail on latency, slide time, refill
+time or held-off input with every record exact. `defer_errors` has 14 record
+mismatches and `stop_ovf_full` one, which are not yet traced (K51). The main
+open item is that events stopped by their own book's slide replay only in
+pass slots that other events leave, so at the full input rate their backlog
+holds the input off and delays other books (K1).
 
 | Result                                                        | Target            | Measured                                  |
 |---------------------------------------------------------------|-------------------|-------------------------------------------|
-| Events in the mixed 16-book test                              | 1,000,000         | 1,000,000, all records exact              |
-| Accept-to-record latency, input at one per 2 cycles           | at most 10 cycles | 9 cycles                                  |
-| Latency of a back-to-back input burst                         | at most 10 cycles | 10 cycles                                 |
-| Offered beats held off at one event per 2 cycles, mixed test  | none              | none                                      |
-| Level 32 shown again after a delete or execute, passing tests | at most 8 cycles  | no visible deficit (`drain`)              |
-| Level 32 shown again after a price-changing modify            | none stated       | no visible deficit in 19,951 modifies (`modify_stream`) |
-| Modify stream, one per 2 cycles, latency                      | at most 10 cycles | 8 cycles                                  |
-| Orders placed without a stash overflow                        | 32,768            | 32,768                                    |
-| Scrubber pass at full event rate                              | none stated       | 25,320 to 54,444 cycles (`ordtab` unit)   |
-| Slides of at most 4 levels, trigger accept to anchor switch   | at most 24 cycles | up to 59 cycles, 403 of 740 over (`uc3_limit_move`, failing) |
-| Latency of events that slide no anchor, limit-move test       | at most 10 cycles | up to 61 cycles, 2,078 of 60,000 over (`uc3_limit_move`, failing) |
-| Events of a book behind its own 4-level spill (review case R5) | at most 10 cycles | 8 cycles (`slide_dr5`, failing on slide time) |
-| Guard-band walk, 300,000 events                               | all records exact | all 12,952 anchor moves as the model; slides up to 59 cycles, records up to 39 cycles (`uc3_walk`, failing) |
-| New best levels of 12 books during a 120-level spill          | none lost         | none lost, all snapshots exact (`held_many`, failing on latency) |
-| Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 341 cycles (`deep_refill`, failing) |
-| Level 32 shown again after a delete or execute of a sliding side | at most 8 cycles | up to 16 cycles, 403 of 45,527 (`slide_flow_rate`, failing) |
-| Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain, with latency at most 10 cycles (`snapshot`) |
+| Events in the mixed 16-book test                              | 1,000,000         | 1,000,000, all records exact (`uc1_mixed`) |
+| Accept-to-record latency, input at one per 2 cycles           | at most 10 cycles | 9 cycles (`uc1_mixed`)                    |
+| Latency of a back-to-back input burst                         | at most 10 cycles | 10 cycles (`burst`)                       |
+| Offered beats held off at one event per 2 cycles, mixed test  | none              | none (`uc1_mixed`)                        |
+| Level 32 shown again after a delete or execute                | at most 8 cycles  | no visible deficit (`drain`)              |
+| Level 32 shown again after a price-changing modify            | none stated       | 1 of 19,951 modifies left a deficit, of 1 cycle (`modify_stream`) |
+| Orders placed without a stash overflow                        | 32,768            | 32,768 (`fill`)                           |
+| 4-level spill and restore, trigger accept to slide end        | at most 24 cycles | 20 cycles (`stop_spill_restore`, `slide_dr5`, `move` unit test) |
+| Slides of at most 4 levels in the limit move, trigger not stopped | at most 24 cycles | 18 cycles (`uc3_limit_move`, failing on K1) |
+| Slides sharing the engine's ports with other slides           | at most 24 cycles | up to 47 cycles (`held_many`, failing)    |
+| Events behind a slide of their own book that moves levels     | no bound stated   | up to 315 cycles in `uc3_limit_move`, 7,234 in `defer_better` |
+| Records of books not stopped, limit move and walk             | at most 10 cycles | up to 35 and 92 cycles (`uc3_limit_move`, `uc3_walk`, failing) |
+| Beats held off, limit move and walk                           | none              | 15,161 and 20,073 cycles (failing, K1)    |
+| Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 14 cycles (`levelpipe` unit test, ovf_tail) |
+| Wait of a refill read or overflow search                      | bounded           | at most 15 cycles, asserted in every test |
+| Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, `stop_snapshot`) |
 
-Unit synthesis at the ASAP7 slow corner (`make synth TOP=...`) gives +1,068.4
-ps from flop to flop for the full-size ladder and +832.3 ps for the deep store,
-with no flop-to-flop endpoint of either under 250 ps. `make synth` of the
-whole block synthesizes the units one at a time and times the joined netlist.
-Seven units and the top were synthesized that way, but the scheduler's
-technology mapping did not finish, so no whole-block figure exists yet.
-Layout, coverage and formal proofs are not built. `make mutants` kills or
-waives every row of the mutant table, with two rows waived as equivalent by
-argument and their proofs undecided (see `doc/known_issues.rst`, K4 and K5).
+`make synth` of the whole block has not completed (K4). On the design before
+this rebuild, the scheduler with its eight old refill contexts had 1,219,450
+cells and -14,404.5 ps of setup slack (`make synth-unit UNIT=sdw_sched`). The
+rebuilt refill contexts hold 77,208 multiplexer bits where the old ones held
+4,316,888, but the rebuilt scheduler has not been synthesized. Unit synthesis
+at the ASAP7 slow corner (`make synth TOP=...`) gives +1,068.4 ps from flop
+to flop for the full-size ladder, +832.3 ps for the deep store, +532.6 ps
+overall for the wait buffer and +781.8 ps for the overflow high-water unit.
+Paths that end on RAM macro pins are listed apart by `syn/report.sh`, because
+synthesis does not buffer them, and they are timed only after placement,
+which is not built yet. Coverage and formal proofs are not built. `make
+mutants` kills or waives every row of the mutant table, with M12 and M26
+waived as equivalent by argument and their proofs undecided (K5).
