@@ -120,8 +120,8 @@ passes the order table in acceptance order. Events stopped by their own
 book's slide wait in a buffer of 32 events in the level pipeline (section
 5.7). No event starts while that buffer could be filled by the events already
 started, and ``s_axis_tready`` then falls by the rule above. A waiting event
-keeps the output queue room taken at its start, so waiting events also reduce
-the room that new starts need.
+gives back the output queue room taken at its start and takes it again when
+it applies, so waiting events do not reduce the room that new starts need.
 
 A book is held back while one of its sides has fewer than 4 ladder levels, an
 unfinished refill and more levels than its ladder holds. A held-back book's
