@@ -354,7 +354,9 @@ S+6 that its ladder cycle owns. No other record uses that cycle.
 Every book is blocked at ingress while the wait buffer has 4 or fewer free
 entries. Between the cycle the count is read and the block taking effect at
 most three events reach S+3, so the buffer never overflows, which its
-checker asserts. A waiting event keeps the egress credit taken at its start.
+checker asserts. A pushed event gives back the two egress beats taken at its
+start, and a head is taken only while egress has room for a replay and a start
+in the same cycle, when the replay takes its two beats again.
 
 A level lost by a spill makes its book stale. The engine reports the book,
 the scheduler sets the book's stale flag and its lost mark, and the stale
