@@ -298,12 +298,6 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        ``sdw_sched_refill_ctx.sv`` (952 lines) should be split, and the RTL
        (about 12,800 lines without checkers) is above the 7,000 to 9,000
        lines the requirements expect.
-   * - K53
-     - The CI time is an estimate.
-     - The parts of ``make -k lint test elab mutants`` were timed on a loaded
-       machine and the whole command has not been timed on a free one. The
-       one-million-event ``uc1_mixed`` alone takes about 8 minutes of one
-       core.
 
 Closed Items
 ============
