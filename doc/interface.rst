@@ -332,7 +332,8 @@ Event Side
 
 The ``side`` field of an event record is the beat's side for an add, the
 order's side for a modify, delete or execute that found its order, and the
-beat's side otherwise.
+beat's side otherwise. For a modify, delete or execute dropped by check 2 or 3
+of section 5.1, side and best_count may follow the beat's side or the order's.
 
 Clear
 -----
@@ -460,11 +461,11 @@ fills the store drives one book at a time.
 Stale Books
 -----------
 
-A stale book changes nothing until a clear. Errors found in any unit apply to
-the event that raised them and to every later event of the book, in the order
-of acceptance. An event stopped by its book's slide is checked
-against the book's stale state when it applies, so an error found while it
-waited drops it.
+After the event that made it stale and that event's own slide, a stale book
+changes nothing until a clear. Errors found in any unit apply to the event that
+raised them and to every later event of the book, in the order of acceptance.
+An event stopped by its book's slide is checked against the book's stale state
+when it applies, so an error found while it waited drops it.
 
 Epoch Reuse
 -----------
@@ -582,13 +583,12 @@ The walk holds no event at the input.
 Ending a Walk
 -------------
 
-Only one walk runs at a time. A start written while a walk runs sets the
-sticky ERR_SNAP_BUSY and is otherwise ignored. A clear of the walked book
-whose record is queued after SNAP_BEGIN ends the walk, and the next record of
-the walk is SNAP_END. A clear whose record precedes SNAP_BEGIN does not end
-it. SNAP_STATUS.BUSY is high from the start write until the cycle after
-SNAP_END is queued. A reset ends the walk and sends no SNAP_END. A walk has no
-time limit, because it waits out every slide of the side it walks.
+Only one walk runs at a time. A start written while a walk runs sets the sticky
+ERR_SNAP_BUSY and is otherwise ignored. A clear of the walked book whose record
+is queued after SNAP_BEGIN ends the walk, and the next record of the walk is
+SNAP_END. A clear whose record precedes SNAP_BEGIN does not end it. A reset
+ends the walk and sends no SNAP_END. A walk has no time limit, because it waits
+out every slide of the side it walks.
 
 Errors
 ======
@@ -640,7 +640,8 @@ Offset    Name             Type  Description
 0x010     ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 7
 0x014     IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
 0x018     IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
-0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every counter
+0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every CNT_ register.
+                                 SCRUB_STATUS is not cleared.
 0x020     SNAP_CTRL        RW    [3:0] book, [8] start (reads 0)
 0x024     SNAP_STATUS      RO    [0] busy, [7:4] book of the last walk
 0x028     OVF_LEVEL        RO    [8:0] occupancy, [24:16] high water
@@ -669,15 +670,15 @@ when the record of the event that raised the error is queued. ``irq`` is high wh
 stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter
 becomes 0.
 
-A write to SNAP_CTRL stores its book field. When the write also sets the
-start bit and no walk is busy, a walk of the book field as it stands after the
-write begins, and SNAP_STATUS.BOOK takes that book. SNAP_STATUS.BUSY and
-STATUS.SNAP_ACTIVE are the same bit. It is high from the cycle after the
-start write until SNAP_END is queued, and CNT_SNAPSHOT counts once when
-SNAP_END is queued. A start written while the bit is high sets ERR_SNAP_BUSY
-and increments CNT_ERR[11] at the end of the access phase, and the running
-walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every anchor move
-as section 5.8 defines it.
+A write to SNAP_CTRL stores its book field. When the write also sets the start
+bit and no walk is busy, a walk of the book field as it stands after the write
+begins, and SNAP_STATUS.BOOK takes that book. SNAP_STATUS.BUSY and
+STATUS.SNAP_ACTIVE are the same bit. It is high from the cycle after the start
+write through the cycle in which SNAP_END is queued, and CNT_SNAPSHOT counts
+once when SNAP_END is queued. A start written while the bit is high sets
+ERR_SNAP_BUSY and increments CNT_ERR[11] at the end of the access phase, and
+the running walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every
+anchor move as section 5.8 defines it.
 
 The occupancy field of OVF_LEVEL is the number of overflow entries in use. Its
 high water is taken over one count per book, which changes only when an event
