@@ -448,11 +448,14 @@ CNT_SLIDE counts anchor moves, not the setting or loss of an anchor. A clear
 removes every overflow entry of its book. Another book is never changed.
 
 A level lost by a slide belongs to the slide's trigger, whose record has
-already left. The book becomes stale under the trigger's epoch, and the next
-record of the book after the slide carries ERR_OVF_FULL and the stale flag and
-is dropped as an event of a stale book. A clear is the exception. Its record
-carries neither, and it forgets the error, so a clear accepted behind the
-trigger leaves the new book valid.
+already left. The slide itself raises ERR_OVF_FULL: the bit is set and
+CNT_ERR[8] counts once for each slide that loses a level, by the cycle in which
+the slide ends, whatever the book's next event is and whether one comes. The
+book becomes stale under the trigger's epoch, so the next record of the book
+after the slide has the stale flag and is dropped as an event of a stale book,
+raising no error. A clear accepted behind the trigger is the exception. Its
+record carries no stale flag and the book is valid after it, while the slide's
+error stays counted.
 
 When spills of one book and changes of other books meet on the last free
 entries, which of them finds the store full is not specified. A test that
@@ -662,13 +665,14 @@ Offset    Name             Type  Description
 0x094     CNT_SNAPSHOT     RO    Completed snapshots
 ========  ===============  ====  ==============================================
 
-Counters are 32 bits and wrap. A high-water field keeps the highest value
-seen since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops being live when its order leaves,
-its book becomes stale or its book is cleared. An ERR_STATUS bit and its counter are updated
-when the record of the event that raised the error is queued. ``irq`` is high while IRQ_STATUS is not
-0. When a W1C write and a new error of the same bit meet in one cycle, the bit
-stays set. When COUNTER_CLEAR and an increment meet in one cycle, the counter
-becomes 0.
+Counters are 32 bits and wrap. A high-water field keeps the highest value seen
+since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops
+being live when its order leaves, its book becomes stale or its book is
+cleared. An ERR_STATUS bit and its counter are updated when the record of the
+event that raised the error is queued, except for a level lost by a slide
+(section 5.8). ``irq`` is high while IRQ_STATUS is not 0. When a W1C write and
+a new error of the same bit meet in one cycle, the bit stays set. When
+COUNTER_CLEAR and an increment meet in one cycle, the counter becomes 0.
 
 A write to SNAP_CTRL stores its book field. When the write also sets the start
 bit and no walk is busy, a walk of the book field as it stands after the write
