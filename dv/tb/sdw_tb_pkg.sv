@@ -216,6 +216,8 @@ package sdw_tb_pkg;
     bit          print_latency;
     int          report_limit;
     int          failures;
+    int          figure_failures;
+    int          check_failures;
     int          max_latency;
     longint      records;
     longint      mismatches;
@@ -285,6 +287,8 @@ package sdw_tb_pkg;
       if (!$value$plusargs("report_limit=%d", report_limit)) report_limit = CaseReportLimit;
       flush();
       failures      = 0;
+      figure_failures = 0;
+      check_failures  = 0;
       max_latency   = 0;
       records       = 0;
       mismatches    = 0;
@@ -367,9 +371,19 @@ package sdw_tb_pkg;
       return total;
     endfunction
 
+    // Figure misses are counted apart from every other failed check, so a
+    // known failure can be admitted by its class. A figure miss is a late
+    // record, a slide over budget, a late refill or held-off input.
     function void fail(string reason);
       failures++;
-      if (failures <= report_limit) $display("FAIL seed=%0d %s", seed, reason);
+      check_failures++;
+      if (check_failures <= report_limit) $display("FAIL seed=%0d %s", seed, reason);
+    endfunction
+
+    function void fail_figure(string reason);
+      failures++;
+      figure_failures++;
+      if (figure_failures <= report_limit) $display("FAIL seed=%0d figure: %s", seed, reason);
     endfunction
 
     // Model step on every accepted input beat
@@ -517,9 +531,9 @@ package sdw_tb_pkg;
             $display("SLOW seed=%0d event=%0d book=%0d side=%0d levels=%0d anchor %0d to %0d latency=%0d",
                      seed, move.index, slot / 2, slot % 2, move.levels, move.from_anchor,
                      move.to_anchor, latency);
-          fail($sformatf("slide of book=%0d side=%0d after event=%0d moved %0d levels, anchor %0d to %0d, took %0d cycles",
-                         slot / 2, slot % 2, move.index, move.levels, move.from_anchor,
-                         move.to_anchor, latency));
+          fail_figure($sformatf("slide of book=%0d side=%0d after event=%0d moved %0d levels, anchor %0d to %0d, took %0d cycles",
+                                slot / 2, slot % 2, move.index, move.levels, move.from_anchor,
+                                move.to_anchor, latency));
         end
       end
     endfunction
@@ -605,11 +619,19 @@ package sdw_tb_pkg;
       return worst;
     endfunction
 
-    function void report_case(string reason, expect_t entry, bit [BeatW-1:0] actual[$]);
+    function void report_case(string reason, expect_t entry, bit [BeatW-1:0] actual[$], bit figure);
+      string label = "";
       failures++;
-      if (failures > report_limit) return;
-      $display("FAIL seed=%0d event=%0d book=%0d %s", seed, entry.index,
-               entry.event_beat[11:8], reason);
+      if (figure) begin
+        figure_failures++;
+        label = "figure: ";
+        if (figure_failures > report_limit) return;
+      end else begin
+        check_failures++;
+        if (check_failures > report_limit) return;
+      end
+      $display("FAIL seed=%0d event=%0d book=%0d %s%s", seed, entry.index,
+               entry.event_beat[11:8], label, reason);
       $display("  event    %h  %s", entry.event_beat, describe_event(entry.event_beat));
       $display("  expect 0 %h  %s", entry.beat0, describe_beat(entry.beat0));
       if (entry.beats == 2) $display("  expect 1 %h  %s", entry.beat1, describe_beat(entry.beat1));
@@ -647,8 +669,8 @@ package sdw_tb_pkg;
       latency = int'(first_valid_cycle - entry.accept_cycle);
       if (!same) begin
         mismatches++;
-        report_case("record mismatch", entry, beats);
-        if (failures <= report_limit)
+        report_case("record mismatch", entry, beats, 1'b0);
+        if (check_failures <= report_limit)
           $display("  accepted at cycle %0d, beat 0 valid at cycle %0d", entry.accept_cycle,
                    first_valid_cycle);
       end
@@ -693,7 +715,7 @@ package sdw_tb_pkg;
       if (late_count <= LateReportLimit)
         $display("LATE seed=%0d event=%0d book=%0d type=%0d latency=%0d cause: %s", seed,
                  entry.index, entry.event_beat[11:8], entry.event_beat[2:0], latency, cause);
-      report_case($sformatf("latency %0d cycles, %s", latency, cause), entry, beats);
+      report_case($sformatf("latency %0d cycles, %s", latency, cause), entry, beats, 1'b1);
     endfunction
 
   endclass

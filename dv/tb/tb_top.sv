@@ -115,6 +115,10 @@ module tb_top;
     scoreboard.fail(reason);
   endfunction
 
+  function automatic void fail_figure(string reason);
+    scoreboard.fail_figure(reason);
+  endfunction
+
   always @(posedge clk) cycle <= cycle + 1;
 
   // ---------------------------------------------------------------------------
@@ -196,9 +200,9 @@ module tb_top;
       input_stalls++;
       input_throttled = 1'b1;
       scoreboard.stall(int'(s_axis_tdata[11:8]));
-      if (check_stalls && input_stalls <= CaseReportLimit)
-        fail($sformatf("s_axis_tready low at cycle %0d with beat %0d offered", cycle,
-                       events_accepted));
+      if (check_stalls)
+        fail_figure($sformatf("s_axis_tready low at cycle %0d with beat %0d offered", cycle,
+                              events_accepted));
     end
 
     if (reset_request) begin
@@ -613,11 +617,12 @@ module tb_top;
     scoreboard.latency_summary();
     if (assertions_off) fail("assertions were off");
     failures = scoreboard.failures;
-    $display("RESULT test=%s seed=%0d events=%0d records=%0d mismatches=%0d max_latency=%0d stalls=%0d stopped=%0d stopped_max=%0d slide_max=%0d refill_max=%0d failures=%0d %s",
+    $display("RESULT test=%s seed=%0d events=%0d records=%0d mismatches=%0d max_latency=%0d stalls=%0d stopped=%0d stopped_max=%0d slide_max=%0d refill_max=%0d figures=%0d checks=%0d failures=%0d %s",
              test_name, seed, events_accepted, scoreboard.records, scoreboard.mismatches,
              scoreboard.max_latency, input_stalls, scoreboard.count_stopped(),
              scoreboard.worst_stopped_latency(), scoreboard.worst_slide_time(), fill_remove_max(),
-             failures, failures == 0 ? "PASS" : "FAIL");
+             scoreboard.figure_failures, scoreboard.check_failures, failures,
+             failures == 0 ? "PASS" : "FAIL");
     if (failures != 0) $fatal(1, "test %s failed", test_name);
     $finish;
   endfunction

@@ -133,8 +133,8 @@ task automatic flow_summary(string test);
            LatencyLimit, input_stalls, scoreboard.slide_over, SlideLimit);
   if (scoreboard.outstanding() != 0) fail($sformatf("%0d records never came", scoreboard.outstanding()));
   if (scoreboard.late_count != 0)
-    fail($sformatf("%0d records of events of books not stopped came later than %0d cycles",
-                   scoreboard.late_count, LatencyLimit));
+    fail_figure($sformatf("%0d records of events of books not stopped came later than %0d cycles",
+                          scoreboard.late_count, LatencyLimit));
 endtask
 
 function automatic void flow_list(ref int books[$], input int first, input int count);

@@ -160,9 +160,9 @@
     int         cycles = int'(now - wait_entry.start);
     if (cycles > fill_max[wait_entry.kind]) fill_max[wait_entry.kind] = cycles;
     if (wait_entry.kind == FillRemove && cycles > FillLimit && fill_enable)
-      fail($sformatf("event=%0d book=%0d side=%0d %s left %0d visible levels, refilled after %0d cycles (limit %0d)",
-                     wait_entry.index, bs / 2, bs % 2, fill_kind_name(wait_entry.kind),
-                     wait_entry.need - 1, cycles, FillLimit));
+      fail_figure($sformatf("event=%0d book=%0d side=%0d %s left %0d visible levels, refilled after %0d cycles (limit %0d)",
+                            wait_entry.index, bs / 2, bs % 2, fill_kind_name(wait_entry.kind),
+                            wait_entry.need - 1, cycles, FillLimit));
     fill_waits[bs].delete(index);
   endfunction
 

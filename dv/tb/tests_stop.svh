@@ -107,8 +107,8 @@ function automatic void stop_record(int book);
     if (latency > LatencyLimit) begin
       stop_direct_late++;
       stop_total_late++;
-      fail($sformatf("event=%0d book=%0d not stopped, record after %0d cycles (limit %0d)", item.index, book,
-                     latency, LatencyLimit));
+      fail_figure($sformatf("event=%0d book=%0d not stopped, record after %0d cycles (limit %0d)", item.index,
+                            book, latency, LatencyLimit));
     end
   end
 endfunction
@@ -142,8 +142,8 @@ function automatic void stop_pulse(int slot);
   stop_small_late++;
   stop_total_small_late++;
   if (stop_check_slides)
-    fail($sformatf("slide of book=%0d side=%0d after event=%0d moved %0d levels in %0d cycles (limit %0d)",
-                   slot / 2, slot % 2, move.index, move.levels, took, SlideLimit));
+    fail_figure($sformatf("slide of book=%0d side=%0d after event=%0d moved %0d levels in %0d cycles (limit %0d)",
+                          slot / 2, slot % 2, move.index, move.levels, took, SlideLimit));
 endfunction
 
 always @(posedge clk) begin
