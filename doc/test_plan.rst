@@ -662,6 +662,31 @@ line is a failure. ``TESTS`` selects tests, and ``EXTRA_ARGS`` passes
 plusargs to every run: ``+events=N`` changes the event count and
 ``+trace_io=N`` prints every port beat up to cycle *N*.
 
+The result line counts failed checks in two classes. ``figures`` counts
+figure misses, which are a record of a book not stopped later than 10
+cycles, a slide of up to 4 levels over 24 cycles, a level-32 refill later
+than 8 cycles and a beat held off where the test allows none. ``checks``
+counts every other failed check, record mismatches (``mismatches``) among
+them, and ``failures`` is the sum of the two.
+
+A failing test that is listed in ``dv/tb/known_failures`` is reported as
+``KNOWN`` and does not fail the run, but only when it fails in the class
+that its row names. The classes are given in the table below.
+
+==================  ============================================================
+Class               Failure accepted
+==================  ============================================================
+``figures``         Figure misses only, with ``checks=0``
+``mismatches=N``    Exactly *N* record mismatches, with ``checks=N`` and
+                    ``figures=0``
+==================  ============================================================
+
+A listed test must also print its result line and stop on the testbench's
+own ``$fatal`` (exit code 1), with no checker message before it. A listed
+test that fails in any other way, or that times out, is reported as
+``FAIL`` with the reason. A listed test that passes is reported as ``PASS``,
+and its row should then be removed.
+
 A failing record is printed with the seed, the event index, the book, the
 input event and the expected and actual beats in hex and decoded.
 

@@ -166,43 +166,86 @@ for test in $tests; do
 done
 wait
 
-# A failing test listed in known_failures stays in the suite and is reported,
-# but it does not fail the run.
+# -----------------------------------------------------------------------------
+# Collect
+# -----------------------------------------------------------------------------
+# A listed test is a known failure only when it fails in the class of its
+# row and ends on the testbench's own $fatal after its result line. A crash,
+# a checker stop or a time-out of a listed test still fails the run.
 known_file=dv/tb/known_failures
-declare -A known=()
+fail_rc=1
+declare -A known_class=() known_issue=()
 if [ -f "$known_file" ]; then
-  while read -r name issue; do
+  while read -r name class issue; do
     [[ -z $name || $name == \#* ]] && continue
-    known[$name]=$issue
+    known_class[$name]=$class
+    known_issue[$name]=$issue
   done < "$known_file"
 fi
+
+# Named count of the result line, empty if it is missing
+count() {
+  sed -n "s/.* $1=\([0-9][0-9]*\) .*/\1/p" <<< "$2"
+}
+
+# Prints nothing if the failure fits the test's row, else why it does not
+misfit() {
+  local test=$1 result=$2 rc=$3 log=$4
+  local class=${known_class[$test]} figures checks mismatches first_error
+  figures=$(count figures "$result")
+  checks=$(count checks "$result")
+  mismatches=$(count mismatches "$result")
+  first_error=$(grep -m1 -E '%(Error|Fatal)' "$log")
+  if [ "$rc" != "$fail_rc" ]; then
+    echo "exit $rc"
+  elif [[ $result != *" FAIL" ]] || [ -z "$figures" ] || [ -z "$checks" ] || [ -z "$mismatches" ]; then
+    echo "unparsed result line"
+  elif [[ $first_error != *"test $test failed"* ]]; then
+    echo "stopped by: ${first_error:0:100}"
+  elif [ "$class" = figures ]; then
+    [ "$checks" = 0 ] && [ "$mismatches" = 0 ] || echo "mismatches=$mismatches checks=$checks"
+  elif [[ $class =~ ^mismatches=([0-9]+)$ ]]; then
+    local allowed=${BASH_REMATCH[1]}
+    [ "$mismatches" = "$allowed" ] && [ "$checks" = "$allowed" ] && [ "$figures" = 0 ] ||
+      echo "mismatches=$mismatches checks=$checks figures=$figures"
+  else
+    echo "its row names no class"
+  fi
+}
 
 passed=0
 failed=0
 known_failed=0
 for test in $tests; do
   log="$build/logs/$test.log"
-  rc=$(cat "$build/logs/$test.rc" 2>/dev/null || echo 1)
+  rc=$(cat "$build/logs/$test.rc" 2>/dev/null || echo "?")
   result=$(grep -m1 '^RESULT ' "$log" 2>/dev/null)
   seconds=$(cat "$build/logs/$test.time" 2>/dev/null || echo "?")
+  row=""
+  [ -n "${known_class[$test]:-}" ] && row="known ${known_issue[$test]%% *} ${known_class[$test]}"
+
   if [ "$rc" = 0 ] && [[ "$result" == *" PASS" ]]; then
     passed=$((passed + 1))
-    printf 'PASS  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
-  else
-    [ -z "$result" ] && result="no result line, exit $rc"
-    # A known failure that hangs is a new failure, so a time-out always counts
-    if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
-      result="stopped at the limit of ${TEST_TIMEOUT:-1800} s, exit $rc"
-    fi
-    if [ -n "${known[$test]:-}" ] && [ "$rc" != 124 ] && [ "$rc" != 137 ]; then
-      known_failed=$((known_failed + 1))
-      printf 'KNOWN %-14s %4ss  %s (known issue %s)\n' "$test" "$seconds" "${result#RESULT }" \
-        "${known[$test]}"
-    else
-      failed=$((failed + 1))
-      printf 'FAIL  %-14s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
-    fi
+    [ -n "$row" ] && result+=" ($row, so its row should go)"
+    printf 'PASS  %-18s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
+    continue
   fi
+
+  if [ "$rc" = 124 ] || [ "$rc" = 137 ]; then
+    result="stopped at the limit of ${TEST_TIMEOUT:-1800} s, exit $rc"
+  elif [ -z "$result" ]; then
+    result="no result line, exit $rc"
+  elif [ -n "$row" ]; then
+    reason=$(misfit "$test" "$result" "$rc" "$log")
+    if [ -z "$reason" ]; then
+      known_failed=$((known_failed + 1))
+      printf 'KNOWN %-18s %4ss  %s (%s)\n' "$test" "$seconds" "${result#RESULT }" "$row"
+      continue
+    fi
+    result+=" ($row, but $reason)"
+  fi
+  failed=$((failed + 1))
+  printf 'FAIL  %-18s %4ss  %s\n' "$test" "$seconds" "${result#RESULT }"
 done
 
 if [ "$known_failed" -gt 0 ]; then
