@@ -663,11 +663,11 @@ plusargs to every run: ``+events=N`` changes the event count and
 ``+trace_io=N`` prints every port beat up to cycle *N*.
 
 The result line counts failed checks in two classes. ``figures`` counts
-figure misses, which are a record of a book not stopped later than 10
-cycles, a slide of up to 4 levels over 24 cycles, a level-32 refill later
-than 8 cycles and a beat held off where the test allows none. ``checks``
-counts every other failed check, record mismatches (``mismatches``) among
-them, and ``failures`` is the sum of the two.
+figure misses, which are a late record of a book not stopped, a slide over
+its budget, a late level-32 refill and a cycle with a beat held off where
+the test allows none. ``checks`` counts every other failed check, record
+mismatches (``mismatches``) among them, and ``failures`` is the sum of the
+two.
 
 A failing test that is listed in ``dv/tb/known_failures`` is reported as
 ``KNOWN`` and does not fail the run, but only when it fails in the class
@@ -688,7 +688,9 @@ test that fails in any other way, or that times out, is reported as
 and its row should then be removed.
 
 A failing record is printed with the seed, the event index, the book, the
-input event and the expected and actual beats in hex and decoded.
+input event and the expected and actual beats in hex and decoded. The line
+of a figure miss is marked ``figure:``. Each class prints its first 8
+failures, and ``+report_limit=N`` changes that number.
 
 Not Covered
 ===========
