@@ -179,6 +179,34 @@ task automatic case_window_end();
   search_each(12, anchor, starts);
 endtask
 
+// Anchors at the ends of the key range, where a start key less the anchor
+// passes the key range. The lowest anchor is floor64(-2^31) - 320 and the
+// highest floor64(2^31) - 320.
+task automatic case_key_extremes();
+  longint anchor;
+  longint keys[$];
+  longint starts[$];
+  begin_case("key_extremes");
+  anchor = -(longint'(1) << 31) - 320;
+  empty_side(0);
+  keys = '{anchor + 320, anchor + 1000, anchor + 4095};
+  add_keys(0, anchor, keys);
+  around(anchor, keys, starts);
+  starts.push_back((longint'(1) << 31) - 1);
+  starts.push_back(longint'(1) << 31);
+  starts.push_back(-(longint'(1) << 31) + 1);
+  search_each(0, anchor, starts);
+
+  anchor = (longint'(1) << 31) - 320;
+  empty_side(1);
+  keys = '{anchor + 100, anchor + 319, anchor + 320};
+  add_keys(1, anchor, keys);
+  around(anchor, keys, starts);
+  starts.push_back(-(longint'(1) << 31));
+  starts.push_back(-(longint'(1) << 31) + 1);
+  search_each(1, anchor, starts);
+endtask
+
 // Eight sides of different content, one search a cycle, then one every
 // other cycle
 task automatic case_sides_every_cycle();
@@ -302,6 +330,7 @@ task automatic run_directed();
   case_wrapping_window();
   case_below_window();
   case_window_end();
+  case_key_extremes();
   case_sides_every_cycle();
   case_write_in_search();
   case_reset_in_flight();
