@@ -217,11 +217,15 @@ Each change is placed in S+3 against its side's one anchor, taken in S+2 from
 the next state of the anchor registers, so a switch made in S+2 is already
 seen. A release in S+5 of the previous event of the side is applied in S+3.
 A key inside [*A*, *A* + 4,095] belongs to the level store and a deeper key to
-the overflow store. A better key can only be a new best level, whose slide
-always moves levels, and it is written by the slide engine once its word has
-been spilled. The first level of a side with no anchor always belongs to the
-level store. The level store address is the key's low 12 bits, so it never
-depends on the anchor.
+the overflow store. The test takes the key less the anchor in 34 bits, one
+more than a key, because at the ends of the price range the difference
+reaches 2^32 + 320 and a 33-bit difference would wrap to a key better than
+the window. Find-next and the snapshot walk take their start key and cursor
+against the anchor in the same width. A better key can only be a new best
+level, whose slide always moves levels, and it is written by the slide engine
+once its word has been spilled. The first level of a side with no anchor
+always belongs to the level store. The level store address is the key's low
+12 bits, so it never depends on the anchor.
 
 The first change of an event that belongs to the overflow store is sent there
 as an update in S+3, so its result returns in S+5 beside the slot A read. A

@@ -98,7 +98,7 @@ module sdw_deep_find
   // F0 summary scan
   // ---------------------------------------------------------------------------
   leaf_word_t anchor_word_f0;
-  key_t       offset_f0;
+  offset_t    offset_f0;
   logic       below_f0;
   logic       outside_f0;
   logic       first_f0;
@@ -120,9 +120,9 @@ module sdw_deep_find
   // or past its last key finds nothing. A slide can leave a refill's search
   // key past the window end.
   assign anchor_word_f0 = sched_find_anchor_f0[SlotW-1:LeafBitW];
-  assign offset_f0 = sched_find_key_f0 - sched_find_anchor_f0;
-  assign below_f0 = offset_f0[KeyW-1];
-  assign outside_f0 = !below_f0 && (offset_f0[KeyW-2:SlotW] != '0);
+  assign offset_f0 = key_offset(sched_find_key_f0, sched_find_anchor_f0);
+  assign below_f0 = offset_f0[OffsetW-1];
+  assign outside_f0 = !below_f0 && (offset_f0[OffsetW-2:SlotW] != '0);
   assign first_f0 = sched_find_first_f0 || below_f0;
   assign inside_rel_f0 = sched_find_key_f0[SlotW-1:0] - sched_find_anchor_f0[SlotW-1:0];
   assign start_rel_f0 = below_f0 ? '0 : inside_rel_f0;
@@ -130,7 +130,7 @@ module sdw_deep_find
 
   // Scan the summary for a start inside the window and for one below it, and
   // let the full-width compare pick the result at the F1 register. The
-  // 33-bit subtraction then runs beside the scan instead of ahead of it.
+  // 34-bit subtraction then runs beside the scan instead of ahead of it.
   always_comb begin
     for (int j = 0; j < LeafBits; j++) begin
       rel_summary_f0[j] = summary_f0[leaf_word_t'(j)+anchor_word_f0];

@@ -47,6 +47,9 @@ package sdw_pkg;
   // ---------------------------------------------------------------------------
   localparam int unsigned PriceW    = 32;
   localparam int unsigned KeyW      = 33;
+  // Keys run from -2^31 to 2^31 and anchors from -2^31 - 320 to 2^31 - 320,
+  // so a key less an anchor reaches 2^32 + 320 and needs one bit more than a key
+  localparam int unsigned OffsetW   = KeyW + 1;
   localparam int unsigned QtyW      = 32;
   localparam int unsigned DeltaQtyW = 33;
   localparam int unsigned CountW    = 16;
@@ -63,6 +66,7 @@ package sdw_pkg;
   typedef logic [BookSideW-1:0]  book_side_t;
   typedef logic [PriceW-1:0]     price_t;
   typedef logic [KeyW-1:0]       key_t;
+  typedef logic [OffsetW-1:0]    offset_t;
   typedef logic [QtyW-1:0]       qty_t;
   typedef logic [DeltaQtyW-1:0]  delta_qty_t;
   typedef logic [CountW-1:0]     count_t;
@@ -423,6 +427,10 @@ package sdw_pkg;
     return side ? key[PriceW-1:0] : (~key[PriceW-1:0] + price_t'(1));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic offset_t key_offset(input key_t key, input key_t base);
+    return {key[KeyW-1], key} - {base[KeyW-1], base};
+  endfunction
 
   function automatic book_side_t book_side(input book_t book, input logic side);
     return {book, side};

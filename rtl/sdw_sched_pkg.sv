@@ -40,11 +40,11 @@ package sdw_sched_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic store_loc_e locate(input logic anchor_valid, input key_t key,
                                         input key_t anchor);
-    key_t offset;
-    offset = key - anchor;
+    offset_t offset;
+    offset = key_offset(key, anchor);
     if (!anchor_valid) return LocDeep;
-    if (offset[KeyW-1]) return LocBetter;
-    if (offset[KeyW-2:SlotW] != '0) return LocOvf;
+    if (offset[OffsetW-1]) return LocBetter;
+    if (offset[OffsetW-2:SlotW] != '0) return LocOvf;
     return LocDeep;
   endfunction
 

@@ -201,13 +201,15 @@ module sdw_snap
   // The window search starts strictly after the anchor. The anchor key holds
   // a level only between the event that makes it the touch and that event's
   // slide, which the walk waits out.
-  key_t cursor_offset;
-  logic cursor_behind;
-  logic cursor_beyond;
+  localparam offset_t LastOffset = offset_t'(WindowKeys) - offset_t'(1);
 
-  assign cursor_offset = cursor_key_q - anchor_key_q;
-  assign cursor_behind = !cursor_valid_q || cursor_offset[KeyW-1];
-  assign cursor_beyond = !cursor_offset[KeyW-1] && (cursor_offset >= key_t'(WindowKeys - 1));
+  offset_t cursor_offset;
+  logic    cursor_behind;
+  logic    cursor_beyond;
+
+  assign cursor_offset = key_offset(cursor_key_q, anchor_key_q);
+  assign cursor_behind = !cursor_valid_q || cursor_offset[OffsetW-1];
+  assign cursor_beyond = !cursor_offset[OffsetW-1] && (cursor_offset >= LastOffset);
 
   // ---------------------------------------------------------------------------
   // Requests
