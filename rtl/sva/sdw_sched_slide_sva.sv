@@ -80,14 +80,20 @@ module sdw_sched_slide_sva
     end
   end
 
+  // The band ends fit a key where a key less an anchor may not, so the top is
+  // compared with them directly
+  key_t [NumBookSides-1:0] band_low;
+  key_t [NumBookSides-1:0] band_high;
+
   always_comb begin
     for (int s = 0; s < NumBookSides; s++) begin
+      band_low[s] = anchor_key[s] + key_t'(GuardLow);
+      band_high[s] = anchor_key[s] + key_t'(GuardHigh);
       side_ok[s] = !top_known_q[s] || !top_q[s].valid || !anchor_valid[s] || pending_q[s] ||
                    running_q[s] || (switch_valid && (switch_side == book_side_t'(s))) ||
-                   (($signed(top_q[s].level.key - anchor_key[s]) >= $signed(key_t'(GuardLow))) &&
-          ($signed(top_q[s].level.key - anchor_key[s]) <= $signed(key_t'(GuardHigh))) &&
-          (guard_low[s] == anchor_key[s] + key_t'(GuardLow)) &&
-          (guard_high[s] == anchor_key[s] + key_t'(GuardHigh)));
+                   (($signed(top_q[s].level.key) >= $signed(band_low[s])) &&
+          ($signed(top_q[s].level.key) <= $signed(band_high[s])) && (guard_low[s] == band_low[s]) &&
+          (guard_high[s] == band_high[s]));
     end
   end
 

@@ -44,17 +44,20 @@ module sdw_slide_sva
   // ---------------------------------------------------------------------------
   // Every overflow level lies deeper than its side's window
   // ---------------------------------------------------------------------------
+  // A key less an anchor can pass the key range, but the first key past the
+  // window cannot, so keys are compared with it directly
   logic [OvfEntries-1:0] entry_ok;
   logic [NumBookSides-1:0][OvfIdxW:0] side_count;
   logic [NumBookSides-1:0] count_ok;
+  key_t [NumBookSides-1:0] window_past;
 
   always_comb begin
+    for (int s = 0; s < NumBookSides; s++) window_past[s] = anchor_key[s] + key_t'(WindowKeys);
     side_count = '0;
     for (int e = 0; e < OvfEntries; e++) begin
       entry_ok[e] = !ovf_valid[e] || side_busy[ovf_side[e]] ||
                     (anchor_valid[ovf_side[e]] &&
-                     ($signed(ovf_key[e] - anchor_key[ovf_side[e]]) >= $signed(key_t'(WindowKeys))))
-          ;
+                     ($signed(ovf_key[e]) >= $signed(window_past[ovf_side[e]])));
       if (ovf_valid[e]) side_count[ovf_side[e]] = side_count[ovf_side[e]] + 1'b1;
     end
     for (int s = 0; s < NumBookSides; s++) begin
