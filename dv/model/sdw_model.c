@@ -110,7 +110,6 @@ typedef struct {
   int          anchored[NUM_SIDES];
   int64_t      anchor[NUM_SIDES];
   int          ovf_levels[NUM_SIDES];
-  int          lost_pending;
   int          logical_ovf;
 } book_state_t;
 
@@ -497,10 +496,9 @@ static void book_clear(model_t *model, int book)
     state->levels[side].size = 0;
     state->anchored[side]    = 0;
   }
-  state->stale        = 0;
-  state->lost_pending = 0;
-  state->armed        = 0;
-  state->epoch        = (state->epoch + 1) & 15;
+  state->stale = 0;
+  state->armed = 0;
+  state->epoch = (state->epoch + 1) & 15;
 }
 
 /* -----------------------------------------------------------------------------
@@ -889,9 +887,6 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
     model->cnt_clear++;
   } else if (state->stale) {
     rejected = 1;
-    if (state->lost_pending)
-      error = SDW_ERR_OVF_FULL;
-    state->lost_pending = 0;
   } else {
     if (!state->armed) {
       state->armed    = 1;
@@ -930,11 +925,12 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   if (logical > model->ovf_high)
     model->ovf_high = logical;
 
-  /* The slide lands after the record. A level it loses makes the book stale
-     now and is reported on the book's next record. */
+  /* The slide lands after the record and raises its own ERR_OVF_FULL when it
+     loses a level, so the book's next record is only a stale drop */
   if (slide_side >= 0 && sliding_anchor(model, state, slide_side)) {
-    state->stale        = 1;
-    state->lost_pending = 1;
+    model->err_count[SDW_ERR_OVF_FULL]++;
+    model->err_status |= 1u << SDW_ERR_OVF_FULL;
+    state->stale = 1;
     model->ovf_losses++;
   }
 

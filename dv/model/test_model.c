@@ -1139,8 +1139,8 @@ static void test_ovf_full(void)
   /* Slide spills 4735 and 4720, and 4700 is lost */
   run_steps(fill_book5_steps, 5);
   check_overflow(256, 254, 1, "store full after slide");
-  check(sdw_model_err_count(8) == 0 && sdw_model_stale(5), "slide loss makes the book stale",
-        "ERR_OVF_FULL should count 0 and book 5 be stale");
+  check(sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100 && sdw_model_stale(5),
+        "slide loss raises ERR_OVF_FULL", "ERR_OVF_FULL should count 1 and book 5 be stale");
   check(sdw_model_level_count(5, ASK) == 4 && sdw_model_ovf_levels(5, ASK) == 2, "book 5 levels",
         "book 5 ask should hold 4 levels, 2 in overflow");
   check_level(5, ASK, 0, 890, 2, 1, "book 5 level 0");
@@ -1150,8 +1150,8 @@ static void test_ovf_full(void)
   check_anchor(5, ASK, 512, "stale book slid");
   run_steps(fill_book5_steps + 5, 1);
   check_overflow(256, 256, 1, "next record counts the spill");
-  check(sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100, "next record raises ERR_OVF_FULL",
-        "ERR_OVF_FULL should count 1");
+  check(sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100, "next record raises nothing",
+        "ERR_OVF_FULL should still count 1");
 
   /* Deep add finds no entry, others still work */
   run_steps(full_steps, 2);
@@ -1194,7 +1194,7 @@ static void test_ovf_full(void)
 }
 
 /* -----------------------------------------------------------------------------
- * Spill loss reported after the trigger
+ * Spill loss raised by the slide
  * -------------------------------------------------------------------------- */
 static const step_t loss_clear_steps[] = {
   {"book 5 ask 1000", ADD, 5, ASK, 1, 1000, 5, 0,
@@ -1205,7 +1205,7 @@ static const step_t loss_clear_steps[] = {
    ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 2, 1},
   {"spill loses 4700", ADD, 5, ASK, 4, 890, 2, 3,
    ASK, 0, 0, 0, 0, 1, 890, 2, 1, 0},
-  {"clear carries no error of the old book", CLEAR, 5, ASK, 0, 0, 0, 0,
+  {"clear behind the trigger", CLEAR, 5, ASK, 0, 0, 0, 0,
    ASK, 0, 0, 0, 0, 0, 0, 0, 0, 0},
   {"book 5 valid again", ADD, 5, ASK, 5, 1000, 3, 9,
    ASK, 0, 0, 0, 0, 1, 1000, 3, 1, 0},
@@ -1222,9 +1222,9 @@ static const step_t loss_listed_steps[] = {
    ASK, 0, 0, 0, 0, 1, 1000, 5, 1, 1, 4720, 3, 1},
   {"trigger lists the level its spill loses", MODIFY, 5, ASK, 3, 890, 2, 4,
    ASK, 0, 0, 0, 0, 1, 890, 2, 1, 1, 4700, 1, 1},
-  {"next record raises the error", DELETE, 5, ASK, 1, 0, 0, 5,
+  {"next record is a stale drop", DELETE, 5, ASK, 1, 0, 0, 5,
    ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
-  {"later records raise nothing", DELETE, 5, ASK, 4, 0, 0, 6,
+  {"later records too", DELETE, 5, ASK, 4, 0, 0, 6,
    ASK, STALE | REJECTED, 0, 0, 0, 1, 890, 2, 1, 0},
 };
 
@@ -1233,14 +1233,16 @@ static void test_spill_loss(void)
   sdw_model_set_sliding(1);
   sdw_model_reset();
 
-  /* A clear right behind the trigger forgets the loss, and the spilled entry
-     never shows in the high water because no record of the book counts it */
+  /* A clear right behind the trigger leaves the book valid and the slide's
+     error counted. The spilled entry never shows in the high water because no
+     record of the book counts it. */
   fill_book4(255);
   run_steps(loss_clear_steps, 4);
-  check(sdw_model_stale(5) && sdw_model_err_count(8) == 0, "loss pending", "book 5 should be stale, no error yet");
+  check(sdw_model_stale(5) && sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100,
+        "slide raises the loss", "book 5 should be stale and ERR_OVF_FULL count 1");
   run_steps(loss_clear_steps + 4, 2);
-  check(!sdw_model_stale(5) && sdw_model_err_count(8) == 0 && sdw_model_err_status() == 0, "clear forgets the loss",
-        "book 5 should be valid and ERR_OVF_FULL never raised");
+  check(!sdw_model_stale(5) && sdw_model_err_count(8) == 1 && sdw_model_err_status() == 0x100,
+        "clear keeps the error", "book 5 should be valid and ERR_OVF_FULL still count 1");
   check_overflow(255, 255, 1, "clear frees the spilled entry");
 
   /* The trigger's record is the one it would have without the slide */
@@ -1249,6 +1251,8 @@ static void test_spill_loss(void)
   run_steps(loss_listed_steps, 5);
   check(sdw_model_record_levels(ASK) == 4 && sdw_model_level_count(5, ASK) == 3, "trigger record before the loss",
         "the trigger's record should see 4 ask levels and the book keep 3");
+  check(sdw_model_err_count(8) == 1 && sdw_model_stale(5), "error with no later event",
+        "ERR_OVF_FULL should count 1 before any later event of book 5");
   run_steps(loss_listed_steps + 5, 2);
   check(sdw_model_err_count(8) == 1 && sdw_model_counter(0x00C) == 0x20, "one error for the loss",
         "ERR_OVF_FULL should count 1 and only book 5 be stale");
