@@ -396,8 +396,8 @@ package sdw_tb_pkg;
       note_jumps(entry.beat0, book);
 
       // A level lost by the event's own change raises the error on its own
-      // record. One lost by its slide leaves the record valid and the book
-      // stale, and the error comes with the book's next record.
+      // record. One lost by its slide leaves the record valid, and the slide
+      // raises the error and makes the book stale.
       spill_loss = entry.slid != 0 && sdw_model_stale(book) != 0 && !entry.beat0[11];
       own_loss   = sdw_model_err_count(ErrOvfFull) != ovf_full_before && !stale_before;
       if (spill_loss || own_loss) begin

@@ -116,9 +116,9 @@ task automatic check_ovf_round();
     fail($sformatf("model shows stale books 0x%04h, only book %0d expected", model_stale_bits(), book));
 
   // A new level that finds no entry raises the error on its own record, when
-  // the records already count every entry. A spill loss raises it with the
-  // book's next record, which comes after this check.
-  if (!spill && !status[ErrOvfFull]) fail("ERR_OVF_FULL not set after the store filled");
+  // the records already count every entry. A spill loss raises it by the end
+  // of its slide, before this check.
+  if (!status[ErrOvfFull]) fail("ERR_OVF_FULL not set after the store filled");
   if (!spill && scoreboard.ovf_high != OvfEntries) fail("high water is not the store size");
   check_registers_against_model();
 endtask
