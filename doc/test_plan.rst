@@ -256,6 +256,46 @@ the stop checks of section 3.10 in place of the latency limit.
 
 Every test also measures the refill time of section 3.8.
 
+Tests 57 to 63 check stale drops, error counting, high-water reads and the
+release of held-back books. They are listed in the table below. Registers are compared with the model when the block is quiet, except where
+a test reads them at stated cycles. Tests 57 to 59 clear ERR_STATUS and the
+counters after each round, in the block and in the model, so each round's
+registers are checked on their own and a ``ROUND`` line gives its result.
+
+=====================  ====  ======================================  ==============================
+Test                   Seed  Stimulus                                Own criterion
+=====================  ====  ======================================  ==============================
+stale_behind_error     57    An undefined type or a sequence gap 0   Latency limit, paced where
+                             to 4 idle cycles behind ERR_DUP_ADD,    the gap is at least 1 cycle,
+                             ERR_UNKNOWN, ERR_ZERO_QTY,              follower dropped as stale
+                             ERR_OVER_EXEC and ERR_QTY_OVF           with no error
+modify_wrap_next       58    A modify whose level wraps, or whose    Latency limit, add behind it
+                             new level finds the overflow store      dropped as stale
+                             full, then an add 0 to 3 idle cycles
+                             behind it
+slide_loss_clear       59    A slide that moves 4 levels into 2      Paced, ERR_OVF_FULL counted
+                             free entries, then a clear, nothing or  once for the slide, stale
+                             an add of the book                      drop with no second count
+stash_high_water       60    The first two stash entries, and two    STASH_LEVEL high water never
+                             new overflow levels, taken by adds of   below its live count, values
+                             two books 4 cycles apart                within the model's bounds
+                                                                     when read 2 to 10 cycles
+                                                                     after the last acceptance
+undefined_side_refill  61    90 deletes of the best ask, each        Paced, latency limit, refill
+                             followed by type 6 with the side bit    time
+                             set, at the full rate of one book
+bank_modify_rounds     62    60 rounds of modifies of every book to  Paced, latency limit, refill
+                             a new deepest level, levels 3 and then  time after price-changing
+                             2 ticks apart, then every book drained  modifies, no slide in the
+                                                                     2-tick phase
+hold_release_order     63    Book 0 made to run its ladder dry with  Latency limit for book 2,
+                             deletes at the full rate, first with    held-off cycles printed
+                             undefined types between them, then
+                             with its deeper bids in the overflow
+                             store, then from 200 window levels,
+                             and adds of book 2 in between
+=====================  ====  ======================================  ==============================
+
 The slide checks of the tests above are listed in the table below.
 
 ======================  =======================================================

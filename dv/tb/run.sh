@@ -62,6 +62,13 @@ declare -A seeds=(
   [stop_sweep]=50
   [stop_empty_reset]=51
   [stop_bank_modify]=52
+  [stale_behind_error]=57
+  [modify_wrap_next]=58
+  [slide_loss_clear]=59
+  [stash_high_water]=60
+  [undefined_side_refill]=61
+  [bank_modify_rounds]=62
+  [hold_release_order]=63
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
@@ -72,6 +79,8 @@ order+=" slide_dr1 slide_dr5 held_many slide_many_sides slide_flow_rate"
 order+=" clear_behind_defer defer_errors held_drop double_loss slide_refill defer_better"
 order+=" stop_spill_restore stop_many_books stop_walk stop_clear_gap stop_ovf_full stop_stash"
 order+=" stop_port_share stop_snapshot stop_fast stop_sweep stop_empty_reset stop_bank_modify"
+order+=" stale_behind_error modify_wrap_next slide_loss_clear stash_high_water"
+order+=" undefined_side_refill bank_modify_rounds hold_release_order"
 tests=${TESTS:-$order}
 
 cd "$root"

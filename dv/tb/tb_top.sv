@@ -940,6 +940,7 @@ module tb_top;
   `include "tests_flow.svh"
   `include "tests_hazard.svh"
   `include "tests_stop.svh"
+  `include "tests_errors.svh"
 
   initial begin
     longint events;
@@ -1099,6 +1100,13 @@ module tb_top;
       "stop_sweep":         test_stop_sweep();
       "stop_empty_reset":   test_stop_empty_reset();
       "stop_bank_modify":   test_stop_bank_modify();
+      "stale_behind_error":    test_stale_behind_error();
+      "modify_wrap_next":      test_modify_wrap_next();
+      "slide_loss_clear":      test_slide_loss_clear();
+      "stash_high_water":      test_stash_high_water();
+      "undefined_side_refill": test_undefined_side_refill();
+      "bank_modify_rounds":    test_bank_modify_rounds();
+      "hold_release_order":    test_hold_release_order();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
