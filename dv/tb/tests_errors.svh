@@ -102,8 +102,8 @@ always @(posedge clk) begin
         if (latency > watch_max[book]) watch_max[book] = latency;
         if (latency > LatencyLimit) begin
           watch_late++;
-          fail($sformatf("book=%0d seq=%0d accepted at cycle %0d, record after %0d cycles (limit %0d)",
-                         book, seq_number, accepted, latency, LatencyLimit));
+          fail_figure($sformatf("book=%0d seq=%0d accepted at cycle %0d, record after %0d cycles (limit %0d)",
+                                book, seq_number, accepted, latency, LatencyLimit));
         end
       end
       watch_in_record = !m_axis_tlast;
@@ -524,8 +524,8 @@ task automatic test_bank_modify_rounds();
     hazard_phase(test, $sformatf("every book drained best first, %0d ticks apart", step));
   end
   if (fill_max[FillMove] > FillLimit)
-    fail($sformatf("a price-changing modify left level 32 empty for %0d cycles (limit %0d, %0d in the 3-tick phase)",
-                   fill_max[FillMove], FillLimit, control_move));
+    fail_figure($sformatf("a price-changing modify left level 32 empty for %0d cycles (limit %0d, %0d in the 3-tick phase)",
+                          fill_max[FillMove], FillLimit, control_move));
   slide_test_end();
 endtask
 
