@@ -41,7 +41,11 @@ one half. An event that reads a set before the previous event's write lands
 takes the pending write from the buffer. The stash is a flop array compared in
 *S* + 1. The stale flags of ingress, joined with the table's own error flags,
 are sampled in *S* + 1 of every event, and the ways and stash entries of a book
-stale in that view count as free. Each half has a scrubber that reads and
+stale in that view count as free. Ingress hears of a table error only after
+the next event has started, so that event can arrive dropped for its sequence
+or type. When the table's own flag of its book was set before it, the event is
+turned into a drop of a stale book and its error is removed. The scheduler
+does the same in S+3 for errors of the level pipeline. Each half has a scrubber that reads and
 rewrites sets in the slots events leave. A scrub write is cancelled when an
 event writes the same set between the scrub read and the scrub write.
 

@@ -233,6 +233,10 @@ module sdw_ordtab
   logic [NumBooks-1:0] book_stale_q;
   logic [NumBooks-1:0] book_stale;
   logic [NumBooks-1:0] book_stale_s2;
+  // The table's own flag of the event's book. Ingress hears of a table error
+  // only after the next event has started, so that event may come here
+  // dropped for its sequence or type and is turned into a stale drop.
+  logic                own_stale_s2;
 
   assign book_stale = book_stale_q | ingress_ordtab_stale_books;
 
@@ -265,6 +269,7 @@ module sdw_ordtab
       new_qty_neg_s2  <= -delta_qty_t'(event_s1.qty);
       new_qty_zero_s2 <= (event_s1.qty == '0);
       book_stale_s2   <= book_stale;
+      own_stale_s2    <= book_stale_q[event_s1.book];
     end
   end
 
@@ -480,7 +485,9 @@ module sdw_ordtab
     if (valid_s2 && !event_s2.drop && (event_s2.event_type == EvClear)) begin
       stale_clear_s2 = 1'b1;
       stash_clear_s2 = 1'b1;
-    end else if (lookup_s2 && book_stale_s2[event_s2.book]) begin
+    end else if ((lookup_s2 && book_stale_s2[event_s2.book]) ||
+                 (valid_s2 && event_s2.drop && (event_s2.event_type != EvClear) &&
+                  own_stale_s2)) begin
       result_s2.ev.drop  = 1'b1;
       result_s2.ev.stale = 1'b1;
       result_s2.ev.error = ErrNone;

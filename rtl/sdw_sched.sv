@@ -609,8 +609,8 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Event record, S+3 to S+4
   // ---------------------------------------------------------------------------
-  // A level lost by a slide marks the book's next event, unless it is a
-  // clear, which forgets the mark
+  // An event that an earlier unit dropped is still one of a stale book, so
+  // its own error gives way as well
   event_t        ev_next_s3;
   logic          side_s4;
   logic          clear_s4;
@@ -624,7 +624,7 @@ module sdw_sched
 
   always_comb begin
     ev_next_s3 = ev_s3;
-    if (!event_clear_s3 && !ev_s3.drop && stale_book_s3) begin
+    if (!event_clear_s3 && stale_book_s3) begin
       ev_next_s3.drop  = 1'b1;
       ev_next_s3.stale = 1'b1;
       ev_next_s3.error = ErrNone;

@@ -194,6 +194,14 @@ class Model {
     Expect x;
     x.ev = ev;
     x.side = ev.side;
+
+    // Ingress hears of an error here late, so an event it dropped for its
+    // sequence or type may still reach a book that this table made stale
+    if (ev.drop && ev.type != kClear && stale_[ev.book]) {
+      x.ev.stale = 1;
+      x.ev.error = kErrNone;
+      return x;
+    }
     if (ev.drop) return x;
     const int b = ev.book;
 
@@ -1222,6 +1230,17 @@ class Bench {
     send(kExecute, 7, d[9], 0, 0, 2);
     send(kDelete, 7, d[10], 0, 0, 0);
     send(kDelete, 3, a[2], 0, 0, 0);
+    idle(3);
+
+    // Events that ingress dropped right behind a duplicate add of book 6
+    send(kAdd, 6, 0x6001, 0, 100, 10);
+    send(kAdd, 6, 0x6001, 0, 100, 1);
+    send_dropped(kAdd, 6, 2);
+    send_dropped(kModify, 6, 1);
+    idle(1);
+    send_dropped(kDelete, 6, 2);
+    send(kClear, 6, 0, 0, 0, 0);
+    send_dropped(kAdd, 6, 2);
     idle(3);
 
     // Book 3 recovers by a clear and adds again
