@@ -362,13 +362,14 @@ checker asserts. A pushed event gives back the two egress beats taken at its
 start, and a head is taken only while egress has room for a replay and a start
 in the same cycle, when the replay takes its two beats again.
 
-A level lost by a spill makes its book stale. The engine reports the book,
-the scheduler sets the book's stale flag and its lost mark, and the stale
-request to ingress carries the book's epoch in the scheduler, which is the
-trigger's, because a later clear of the book is still waiting. Ingress
-ignores the request when the clear has moved the epoch on. The book's next
-event in S+3 that is not a clear carries ERR_OVF_FULL and the stale flag and
-is dropped. A clear clears the mark and the stale flag.
+A level lost by a spill makes its book stale. The engine reports the book
+once per slide, and the report goes to the register block, which sets
+ERR_OVF_FULL and counts it, and to the stale unit, which sets the book's stale
+flag. The stale request to ingress carries the book's epoch in the scheduler,
+which is the trigger's, because a later clear of the book is still waiting.
+Ingress ignores the request when the clear has moved the epoch on. The book's
+next event in S+3 that is not a clear is dropped as an event of a stale book
+and raises no error. A clear clears the stale flag.
 
 The scheduler checker asserts that no event of a stopped book passes S+3,
 and so changes no ladder, store or counter while its book's slide runs, and
@@ -410,9 +411,9 @@ every leaving word are cleared in S+8. The trigger's own level is written
 through slot B once the last level read of the spill has been issued,
 because its slot is one that the spill reads.
 
-An insert that finds the overflow store full loses its level, and the
-engine reports it on ``move_sched_lost_valid`` in the cycle after the
-result, which is never later than the slide's done. Later inserts of the
+An insert that finds the overflow store full loses its level. The engine
+reports the first such loss of each slide on ``move_sched_lost_valid`` in
+the cycle after the result, which is never later than the slide's done. Later inserts of the
 slide keep going, so the deepest levels are the ones kept while the store
 has room.
 

@@ -33,6 +33,7 @@ module sdw_regs
     input logic           [        15:0] ordtab_regs_scrub_passes,
     input logic                          ingress_regs_clear_wait,
     input logic                          sched_regs_slide,
+    input logic                          sched_regs_ovf_lost,
     input logic           [   OvfIdxW:0] ovf_regs_occupancy,
     input logic           [   OvfIdxW:0] ovf_regs_high_water,
 
@@ -223,6 +224,8 @@ module sdw_regs
   logic                               report_applied;
   event_type_e                        report_type;
   logic        [NumEventCounters-1:0] event_count_inc;
+  logic        [LastError:FirstError] error_report;
+  logic        [LastError:FirstError] error_other;
   logic        [LastError:FirstError] error_raise;
 
   assign report_valid   = egress_regs_report.valid;
@@ -243,12 +246,17 @@ module sdw_regs
     event_count_inc[CntSnapshot] = egress_regs_snap_done;
   end
 
-  // A refused snapshot start raises its error here, not through a record
+  // A refused snapshot start and a slide that lost a level raise their
+  // errors here, not through a record. The loss can meet a record of
+  // ERR_OVF_FULL, so that counter may step by 2.
   always_comb begin
     for (int n = FirstError; n <= LastError; n++) begin
-      error_raise[n] = report_valid && (egress_regs_report.error == error_e'(n));
+      error_report[n] = report_valid && (egress_regs_report.error == error_e'(n));
     end
-    error_raise[ErrSnapBusy] = error_raise[ErrSnapBusy] || snap_reject;
+    error_other              = '0;
+    error_other[ErrSnapBusy] = snap_reject;
+    error_other[ErrOvfFull]  = sched_regs_ovf_lost;
+    error_raise              = error_report | error_other;
   end
 
   // ---------------------------------------------------------------------------
@@ -273,7 +281,8 @@ module sdw_regs
       if (!rst_n) begin
         error_count_q[n] <= '0;
       end else if (counter_clear || error_raise[n]) begin
-        error_count_q[n] <= counter_clear ? '0 : error_count_q[n] + 1'b1;
+        error_count_q[n] <= counter_clear ? '0 :
+            error_count_q[n] + ApbDataW'(error_report[n]) + ApbDataW'(error_other[n]);
       end
     end
   end

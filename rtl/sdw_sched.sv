@@ -109,6 +109,7 @@ module sdw_sched
     output logic        [       OvfIdxW:0] sched_regs_ovf_high_water,
     output logic                           sched_regs_slide,
     output book_side_t                     sched_regs_slide_side,
+    output logic                           sched_regs_ovf_lost,
     output logic        [NumBookSides-1:0] sched_snap_side_busy,
     output logic        [    NumBooks-1:0] sched_ingress_block,
 
@@ -541,7 +542,6 @@ module sdw_sched
   store_loc_e                loc1_s3;
   logic                      wrap_next_s3;
   logic       [NumBooks-1:0] stale_q;
-  logic       [NumBooks-1:0] lost_q;
   epoch_t     [NumBooks-1:0] book_epoch_q;
 
   assign ev_s3 = event_s3.ev;
@@ -628,22 +628,6 @@ module sdw_sched
       ev_next_s3.drop  = 1'b1;
       ev_next_s3.stale = 1'b1;
       ev_next_s3.error = ErrNone;
-    end
-    if (!event_clear_s3 && lost_q[ev_s3.book]) begin
-      ev_next_s3.drop  = 1'b1;
-      ev_next_s3.stale = 1'b1;
-      if (ev_s3.error == ErrNone) ev_next_s3.error = ErrOvfFull;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBooks; b++) begin
-        if (event_pass_s3 && (ev_s3.book == book_t'(b))) lost_q[b] <= 1'b0;
-        if (move_lost_valid && (move_lost_book == book_t'(b))) lost_q[b] <= 1'b1;
-      end
     end
   end
 
@@ -1078,6 +1062,9 @@ module sdw_sched
     lost_books = '0;
     if (move_lost_valid) lost_books[move_lost_book] = 1'b1;
   end
+
+  // The slide raises ERR_OVF_FULL itself, because its trigger's record has left
+  assign sched_regs_ovf_lost = move_lost_valid;
 
   sdw_sched_stale u_stale (
       .clk                    (clk),

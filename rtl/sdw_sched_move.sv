@@ -319,16 +319,36 @@ module sdw_sched_move
   assign move_sched_ovf_valid = ovf_valid_q;
   assign move_sched_ovf_op    = ovf_op_q;
 
-  // A spilled level that found the store full is lost
+  // A spilled level that found the store full is lost. Only the first loss
+  // of a slide is reported, so that ERR_OVF_FULL counts once per slide.
+  mover_mask_t lost_seen_q;
+  logic        lost_first;
+
+  assign lost_first = ovf_open_q[1] && sched_move_ovf_result_valid &&
+                      (sched_move_ovf_result.kind == OvfInsert) &&
+                      sched_move_ovf_result.full && !lost_seen_q[ovf_owner_q[1]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_seen_q <= '0;
+    end else begin
+      for (int c = 0; c < NumMovers; c++) begin
+        if (ctx_start[c]) begin
+          lost_seen_q[c] <= 1'b0;
+        end else if (lost_first && (ovf_owner_q[1] == mover_t'(c))) begin
+          lost_seen_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       move_sched_lost_valid <= 1'b0;
       move_sched_lost_book  <= '0;
     end else begin
-      move_sched_lost_valid <= ovf_open_q[1] && sched_move_ovf_result_valid &&
-                               (sched_move_ovf_result.kind == OvfInsert) &&
-                               sched_move_ovf_result.full;
-      move_sched_lost_book <= sched_move_ovf_result.book_side[BookSideW-1:1];
+      move_sched_lost_valid <= lost_first;
+      move_sched_lost_book  <= sched_move_ovf_result.book_side[BookSideW-1:1];
     end
   end
 

@@ -70,6 +70,7 @@ module sdw_top
   logic                  sched_regs_refill;
   logic [NumBooks-1:0]   sched_ingress_block;
   logic                  sched_regs_slide;
+  logic                  sched_regs_ovf_lost;
 
   // The slide side is probed by the testbench only, and the side busy flags
   // are already folded into the book busy flags the walk reads
@@ -301,6 +302,7 @@ module sdw_top
     .sched_regs_ovf_high_water    (sched_regs_ovf_high_water),
     .sched_regs_slide             (sched_regs_slide),
     .sched_regs_slide_side        (sched_regs_slide_side),
+    .sched_regs_ovf_lost          (sched_regs_ovf_lost),
     .sched_snap_side_busy         (sched_snap_side_busy),
     .sched_ingress_block          (sched_ingress_block),
     .snap_sched_find_valid        (snap_sched_find_valid),
@@ -482,6 +484,7 @@ module sdw_top
     .ordtab_regs_scrub_passes (ordtab_regs_scrub_passes),
     .ingress_regs_clear_wait  (ingress_regs_clear_wait),
     .sched_regs_slide         (sched_regs_slide),
+    .sched_regs_ovf_lost      (sched_regs_ovf_lost),
     .ovf_regs_occupancy       (ovf_regs_occupancy),
     .ovf_regs_high_water      (sched_regs_ovf_high_water),
     .regs_egress_snap_start   (regs_egress_snap_start),

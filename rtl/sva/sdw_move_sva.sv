@@ -137,8 +137,8 @@ module sdw_move_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     move_sched_ovf_valid |-> busy_before_q[ovf_mover_q]);
 
-  // Each lost level is reported in the cycle after its insert result, which
-  // is no later than the switch of its slide
+  // A slide's first lost level is reported in the cycle after its insert
+  // result, which is no later than the switch of its slide
   lost_from_result :
   assert property (@(posedge clk) disable iff (!rst_n) move_sched_lost_valid |-> $past(
       ovf_result_due && sched_move_ovf_result_valid

@@ -23,6 +23,7 @@ module sdw_regs_sva
 
     input record_report_t               egress_regs_report,
     input logic           [StashIdxW:0] ordtab_regs_stash_count,
+    input logic                         sched_regs_ovf_lost,
 
     input logic                 counter_clear,
     input logic                 err_status_write,
@@ -145,9 +146,11 @@ module sdw_regs_sva
     assert property (@(posedge clk) disable iff (!rst_n)
       egress_regs_report.valid && egress_regs_report.error == error_e'(n) |=> err_status_q[n]);
 
+    // Only ERR_OVF_FULL has two sources that can meet, a record and a slide
     a_error_count_step :
     assert property (@(posedge clk) disable iff (!rst_n)
-      history_valid && !counter_clear_prev |-> count == count_prev || count == count_prev + 1);
+      history_valid && !counter_clear_prev |-> count == count_prev || count == count_prev + 1 ||
+      (n == ErrOvfFull && count == count_prev + 2));
 
     a_error_count_clear :
     assert property (@(posedge clk) disable iff (!rst_n) counter_clear |=> count == '0);
@@ -174,6 +177,10 @@ module sdw_regs_sva
   a_stash_high_water :
   assert property (@(posedge clk) disable iff (!rst_n)
     history_valid |-> stash_high_q >= stash_count_prev && stash_high_q >= stash_high_prev);
+
+  a_slide_loss_sets_bit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sched_regs_ovf_lost |=> err_status_q[ErrOvfFull]);
 
 
   // ---------------------------------------------------------------------------

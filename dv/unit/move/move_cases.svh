@@ -197,6 +197,20 @@
     end_case();
   endtask
 
+  // Two slides of one book that both lose levels are reported once each
+  task automatic case_full_two_slides();
+    longint anchor = 64_000;
+    longint target = anchor - 4 * Word;
+    begin_case("full_two_slides");
+    put_overflow_levels(30, 1_000_000, 10_000, OvfEntries);
+    put_word_levels(4, anchor + Window - Word, 2);
+    put_word_levels(5, anchor + Window - Word, 3);
+    slides.push_back(new_slide(4, anchor, target));
+    slides.push_back(new_slide(5, anchor, target));
+    run_slides(1'b0, "");
+    end_case();
+  endtask
+
   // Slides past a whole window
   task automatic case_far(bit better);
     longint anchor = 64 * 2_000;
@@ -325,6 +339,7 @@
     case_four_sides();
     case_full_store(2, 6);
     case_full_store(0, 3);
+    case_full_two_slides();
     case_far(1'b1);
     case_far(1'b0);
     case_under_events();

@@ -362,12 +362,14 @@ module tb_move;
   endfunction
 
   // Spill: leaving levels go to overflow deepest first, and those that find
-  // the store full are lost
+  // the store full are lost. A slide that loses levels is reported once.
   task automatic model_spill(int side, longint anchor, longint target, bit write_valid,
                              level_t write, output int moved);
     longint leaving[$];
     level_t window[longint];
+    bit     lost;
     moved = 0;
+    lost = 1'b0;
     window = window_model[side];
     foreach (window[key]) begin
       if (key >= target + WindowSpan) leaving.push_back(key);
@@ -377,11 +379,12 @@ module tb_move;
       if (overflow_size() < OvfEntries) begin
         overflow_model[side][leaving[i]] = window_model[side][leaving[i]];
       end else begin
-        lost_model[side/2]++;
+        lost = 1'b1;
       end
       window_model[side].delete(leaving[i]);
       moved++;
     end
+    if (lost) lost_model[side/2]++;
     if (write_valid) window_model[side][longint'($signed(write.key))] = write;
     anchor_model[side] = target;
   endtask
@@ -795,7 +798,8 @@ module tb_move;
     check_overflow();
     for (int b = 0; b < NumBooks; b++) begin
       if (lost_seen[b] != lost_model[b]) begin
-        $display("ERROR %s: book %0d lost %0d levels, expected %0d", case_name, b, lost_seen[b],
+        $display("ERROR %s: book %0d reported %0d losing slides, expected %0d", case_name, b,
+                 lost_seen[b],
                  lost_model[b]);
         errors++;
       end

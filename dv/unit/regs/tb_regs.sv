@@ -86,6 +86,7 @@ module tb_regs;
   logic           [        15:0] scrub_passes;
   logic                          clear_wait;
   logic                          slide;
+  logic                          ovf_lost;
   logic           [   OvfIdxW:0] ovf_occupancy;
   logic           [   OvfIdxW:0] ovf_high_water;
   logic                          snap_start;
@@ -117,6 +118,7 @@ module tb_regs;
       .ordtab_regs_scrub_passes(scrub_passes),
       .ingress_regs_clear_wait (clear_wait),
       .sched_regs_slide        (slide),
+      .sched_regs_ovf_lost     (ovf_lost),
       .ovf_regs_occupancy      (ovf_occupancy),
       .ovf_regs_high_water     (ovf_high_water),
       .regs_egress_snap_start  (snap_start),
@@ -184,8 +186,8 @@ module tb_regs;
           (model_snap_pending && !snap_busy && !snap_done);
 
       for (int i = 0; i < NumSlots; i++) begin
-        logic inc;
-        inc = 1'b0;
+        int inc;
+        inc = 0;
         case (i)
           SlotEvents: inc = accept;
           SlotRecords: inc = report.valid;
@@ -199,16 +201,20 @@ module tb_regs;
           SlotSnapshot: inc = snap_done;
           NumCounters + ErrSnapBusy - 1:
           inc = snap_refused || (report.valid && report.error == ErrSnapBusy);
+          // A slide that lost a level counts beside any record
+          NumCounters + ErrOvfFull - 1:
+          inc = int'(ovf_lost) + int'(report.valid && report.error == ErrOvfFull);
           default: inc = report.valid && int'(report.error) == i - NumCounters + 1;
         endcase
         if (zero_all) model_count[i] <= '0;
-        else if (inc) model_count[i] <= model_count[i] + 1;
+        else model_count[i] <= model_count[i] + 32'(inc);
       end
 
       next_err = model_err_status;
       if (commit && paddr == RegErrStatus) next_err = next_err & ~bits;
       if (report.valid && report.error != ErrNone) next_err[report.error] = 1'b1;
       if (snap_refused) next_err[ErrSnapBusy] = 1'b1;
+      if (ovf_lost) next_err[ErrOvfFull] = 1'b1;
       model_err_status <= next_err & ErrStatusMask;
 
       if (commit && paddr == RegIrqEnable) begin
@@ -376,9 +382,10 @@ module tb_regs;
 
   task automatic clear_events();
     accept = 1'b0;
-    refill = 1'b0;
-    slide  = 1'b0;
-    report = '0;
+    refill   = 1'b0;
+    slide    = 1'b0;
+    ovf_lost = 1'b0;
+    report   = '0;
   endtask
 
   task automatic drive_report(input event_type_e kind, input logic applied, input error_e error);
@@ -407,15 +414,19 @@ module tb_regs;
     MeetSeqGap,
     MeetExecute,
     MeetUnknown,
+    MeetStashRise,
+    MeetSlideLoss,
     MeetAccept
   } meet_event_e;
 
   task automatic drive_meet_event(input meet_event_e meet_event);
     case (meet_event)
-      MeetSeqGap:  drive_report(EvAdd, 1'b1, ErrSeqGap);
-      MeetExecute: drive_report(EvExecute, 1'b1, ErrNone);
-      MeetUnknown: drive_report(EvDelete, 1'b0, ErrUnknown);
-      default:     accept = 1'b1;
+      MeetSeqGap:    drive_report(EvAdd, 1'b1, ErrSeqGap);
+      MeetExecute:   drive_report(EvExecute, 1'b1, ErrNone);
+      MeetUnknown:   drive_report(EvDelete, 1'b0, ErrUnknown);
+      MeetStashRise: stash_count = stash_count + 1'b1;
+      MeetSlideLoss: ovf_lost = 1'b1;
+      default:       accept = 1'b1;
     endcase
   endtask
 
@@ -1025,6 +1036,62 @@ module tb_regs;
     end_case();
   endtask
 
+  // A slide that loses a level raises ERR_OVF_FULL beside the records
+  task automatic case_slide_loss();
+    logic [31:0] rdata;
+    logic        slverr;
+    int          waits;
+    begin_case("slide_loss");
+    apb_write(RegErrStatus, 32'hFFFF_FFFF);
+    apb_write(RegCounterClear, 32'h1);
+
+    ovf_lost = 1'b1;
+    idle();
+    clear_events();
+    expect_read(RegErrStatus, "after a loss");
+    check_eq(model_err_status, 32'h0000_0100, "model ERR_STATUS");
+    expect_read(RegCntErrBase + 12'(4 * ErrOvfFull), "after a loss");
+    check_eq(model_count[NumCounters+ErrOvfFull-1], 32'd1, "model CNT_ERR[8]");
+
+    // A loss and a record of the same error in one cycle count twice
+    drive_report(EvAdd, 1'b1, ErrOvfFull);
+    ovf_lost = 1'b1;
+    idle();
+    clear_events();
+    apb_transfer(1'b0, RegCntErrBase + 12'(4 * ErrOvfFull), 32'h0, 4'h0, rdata, slverr, waits);
+    check_eq(rdata, 32'd3, "loss beside a record");
+
+    // A loss in the access cycle of its W1C keeps the bit
+    apb_transfer(1'b1, RegErrStatus, 32'h0000_0100, 4'hF, rdata, slverr, waits, MeetAccess,
+                 MeetSlideLoss);
+    expect_read(RegErrStatus, "loss meets W1C");
+    check_eq(model_err_status, 32'h0000_0100, "model ERR_STATUS after W1C");
+    apb_write(RegErrStatus, 32'h0000_0100);
+    expect_read(RegErrStatus, "W1C alone");
+
+    // COUNTER_CLEAR wins over a loss in its access cycle
+    apb_transfer(1'b1, RegCounterClear, 32'h1, 4'hF, rdata, slverr, waits, MeetAccess,
+                 MeetSlideLoss);
+    apb_transfer(1'b0, RegCntErrBase + 12'(4 * ErrOvfFull), 32'h0, 4'h0, rdata, slverr, waits);
+    check_eq(rdata, 32'd0, "clear meets a loss");
+    expect_read(RegErrStatus, "bit set by the loss");
+
+    // Losses at random beside records of every kind
+    for (int cycle = 0; cycle < 500; cycle++) begin
+      ovf_lost = $urandom_range(3) == 0;
+      report   = '0;
+      if ($urandom_range(1)) begin
+        drive_report(EvAdd, 1'b0, ($urandom_range(1) == 0) ? ErrOvfFull : error_e'($urandom_range(
+                     ErrLast, ErrFirst)));
+      end
+      idle();
+    end
+    clear_events();
+    expect_read(RegErrStatus, "after random losses");
+    for (int n = ErrFirst; n <= ErrLast; n++) expect_read(RegCntErrBase + 12'(4 * n), "random");
+    end_case();
+  endtask
+
   task automatic case_reset_mid_traffic();
     logic [31:0] rdata;
     logic        slverr;
@@ -1121,6 +1188,7 @@ module tb_regs;
     scrub_passes     = '0;
     clear_wait       = 1'b0;
     slide            = 1'b0;
+    ovf_lost         = 1'b0;
     ovf_occupancy    = '0;
     ovf_high_water   = '0;
     snap_busy        = 1'b0;
@@ -1151,6 +1219,7 @@ module tb_regs;
     case_counter_wrap();
     case_write_meets_update();
     case_stash_level();
+    case_slide_loss();
     case_reset_mid_traffic();
 
     $display("regs: %0d passed, %0d failed", cases_passed, cases_failed);
