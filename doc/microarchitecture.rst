@@ -371,6 +371,18 @@ Ingress ignores the request when the clear has moved the epoch on. The book's
 next event in S+3 that is not a clear is dropped as an event of a stale book
 and raises no error. A clear clears the stale flag.
 
+A modify whose two changes both belong to the overflow store gets its second
+result in S+6, while the next event of its book may already be in S+3 in the
+modify's S+5. That event, unless it is a clear, is pushed into the wait
+buffer in S+3 like an event of a stopped book, and it re-checks the stale flag
+when it replays. Holding that event keeps the latency of every event of
+other books, and the replay path already exists for stopped books. Later
+events of the held event's book wait behind it and replay in free start slots
+or in their own book's start slots, so under full-rate traffic their records
+are late until a start slot is free. Cancelling the
+event's effects in S+4 instead would have to undo its ladder write-back, its
+store and overflow writes, its refill updates and its slide decision.
+
 The scheduler checker asserts that no event of a stopped book passes S+3,
 and so changes no ladder, store or counter while its book's slide runs, and
 that every engine context ends within its cycle bound.

@@ -354,12 +354,29 @@ module sdw_sched
   logic         replay_stop_s3;
   logic         event_pass_s3;
   level_event_t event_s3;
+  logic         valid_s5;
+  logic         ovf_b_s5;
+  event_done_t  done_s5;
+  logic         late_hold_s3;
+  logic         late_hold_replay_s3;
+
+  // A modify with both changes in the overflow store learns of a wrap or a
+  // full store only in S+6, after its book's next event has passed S+3. That
+  // event waits instead and re-checks the stale flag when it replays. A clear
+  // passes, because the error carries the old epoch.
+  assign late_hold_s3 = valid_s5 && ovf_b_s5 &&
+                        (done_s5.ev.book == ordtab_sched_event_s3.ev.book) &&
+                        (ordtab_sched_event_s3.ev.event_type != EvClear);
+  assign late_hold_replay_s3 = valid_s5 && ovf_b_s5 &&
+                               (done_s5.ev.book == replay_event_q.ev.book) &&
+                               (replay_event_q.ev.event_type != EvClear);
 
   assign new_stop_s3 = ordtab_sched_valid_s3 &&
                        (replay_valid_q || book_stop[ordtab_sched_event_s3.ev.book] ||
-                        wait_waiting[ordtab_sched_event_s3.ev.book] ||
+                        wait_waiting[ordtab_sched_event_s3.ev.book] || late_hold_s3 ||
                         (append_stop_q && (append_book_q == ordtab_sched_event_s3.ev.book)));
-  assign replay_stop_s3 = replay_valid_q && book_stop[replay_event_q.ev.book];
+  assign replay_stop_s3 = replay_valid_q &&
+                          (book_stop[replay_event_q.ev.book] || late_hold_replay_s3);
   assign event_pass_s3 = (replay_valid_q && !replay_stop_s3) ||
                          (ordtab_sched_valid_s3 && !new_stop_s3);
   assign event_s3 = replay_valid_q ? replay_event_q : ordtab_sched_event_s3;
@@ -735,8 +752,6 @@ module sdw_sched
   // Event record, S+4 to S+5
   // ---------------------------------------------------------------------------
   event_done_t       done_next_s4;
-  logic              valid_s5;
-  event_done_t       done_s5;
   logic              swap_s5;
   logic              store_a_s5;
   logic              store_b_s5;
@@ -748,7 +763,6 @@ module sdw_sched
   logic              in0_s5;
   logic              in1_s5;
   logic              ovf_a_s5;
-  logic              ovf_b_s5;
   logic              ovf_first1_s5;
   logic        [1:0] create_s5;
   key_t        [1:0] create_key_s5;
