@@ -674,7 +674,9 @@ Offset    Name             Type  Description
 ========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value seen
-since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops
+since reset, and COUNTER_CLEAR leaves it unchanged. The high water of
+STASH_LEVEL includes the live count of the same cycle, so it is never below
+the live field of the same read. An entry of the stash stops
 being live when its order leaves, its book becomes stale or its book is
 cleared. An ERR_STATUS bit and its counter are updated when the record of the
 event that raised the error is queued, except for a level lost by a slide

@@ -338,13 +338,19 @@ module sdw_regs
   // ---------------------------------------------------------------------------
   // Stash level
   // ---------------------------------------------------------------------------
+  // The flop takes the live count a cycle late, so the read takes the larger
+  // of the two and the high water is never below the live count
   logic [StashCountW-1:0] stash_high_q;
+  logic [StashCountW-1:0] stash_high;
+
+  assign stash_high = (ordtab_regs_stash_count > stash_high_q) ? ordtab_regs_stash_count :
+                                                                 stash_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_high_q <= '0;
-    end else if (ordtab_regs_stash_count > stash_high_q) begin
-      stash_high_q <= ordtab_regs_stash_count;
+    end else begin
+      stash_high_q <= stash_high;
     end
   end
 
@@ -370,7 +376,7 @@ module sdw_regs
       AddrIrqStatus:   apb_read_data = irq_status_word;
       AddrStashLevel: begin
         apb_read_data[StashCountW-1:0]           = ordtab_regs_stash_count;
-        apb_read_data[StashHighLsb+:StashCountW] = stash_high_q;
+        apb_read_data[StashHighLsb+:StashCountW] = stash_high;
       end
       AddrEpochLo:     apb_read_data = ingress_epochs[NumBooksLo-1:0];
       AddrEpochHi:     apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];

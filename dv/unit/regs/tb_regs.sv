@@ -252,7 +252,12 @@ module tb_regs;
       RegSnapCtrl:     return {1'b0, 28'd0, model_snap_book};
       RegSnapStatus:   return {1'b0, 24'd0, model_walk_book, 3'd0, model_snap_busy()};
       RegOvfLevel:     return {1'b0, 7'd0, ovf_high_water, 7'd0, ovf_occupancy};
-      RegStashLevel:   return {1'b0, 11'd0, model_stash_high, 11'd0, stash_count};
+      RegStashLevel: begin
+        // The high water includes the live count of the same cycle
+        value[4:0]   = stash_count;
+        value[20:16] = (stash_count > model_stash_high) ? stash_count : model_stash_high;
+        return {1'b0, value};
+      end
       RegScrubStatus:  return {1'b0, 16'd0, scrub_passes};
       RegEpochLo: begin
         for (int b = 0; b < 8; b++) value[4*b+:4] = epochs[b];
@@ -1012,9 +1017,23 @@ module tb_regs;
   endtask
 
   task automatic case_stash_level();
+    logic [31:0] rdata;
+    logic        slverr;
+    int          waits;
     begin_case("stash_level");
     apply_reset();
     expect_read(RegStashLevel, "after reset");
+
+    // A count that rises in the access cycle is in the high water of that read
+    apb_transfer(1'b0, RegStashLevel, 32'h0, 4'h0, rdata, slverr, waits, MeetAccess, MeetStashRise);
+    check_eq(rdata, 32'h0001_0001, "first entry in the access cycle");
+    idle(2);
+    expect_read(RegStashLevel, "first entry");
+    apb_transfer(1'b0, RegStashLevel, 32'h0, 4'h0, rdata, slverr, waits, MeetAccess, MeetStashRise);
+    check_eq(rdata, 32'h0002_0002, "second entry in the access cycle");
+    apb_transfer(1'b0, RegStashLevel, 32'h0, 4'h0, rdata, slverr, waits, MeetSetup, MeetStashRise);
+    check_eq(rdata, 32'h0003_0003, "third entry in the setup cycle");
+
     stash_count = 5'd3;
     idle();
     expect_read(RegStashLevel);
