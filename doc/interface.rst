@@ -449,12 +449,12 @@ removes every overflow entry of its book. Another book is never changed.
 
 A level lost by a slide belongs to the slide's trigger, whose record has
 already left. The slide itself raises ERR_OVF_FULL: the bit is set and
-CNT_ERR[8] counts once for each slide that loses a level, at the latest at the
+CNT_ERR[8] counts once for each slide that loses a level, no later than the
 end of the cycle in which the slide ends, so a read in any later cycle sees
 it, whatever the book's next event is and whether one comes. When that update
-meets a record of ERR_OVF_FULL in one cycle, the counter counts both. The
-book becomes stale under the trigger's epoch, so the next record of the book
-after the slide has the stale flag and is dropped as an event of a stale book,
+meets a record of ERR_OVF_FULL in one cycle, the counter counts both. The book
+becomes stale under the trigger's epoch, so the next record of the book after
+the slide has the stale flag and is dropped as an event of a stale book,
 raising no error. A clear accepted behind the trigger is the exception. Its
 record carries no stale flag and the book is valid after it, while the slide's
 error stays counted.

@@ -40,14 +40,15 @@ cycles through a one-entry write buffer, so a read and a write never meet on
 one half. An event that reads a set before the previous event's write lands
 takes the pending write from the buffer. The stash is a flop array compared in
 *S* + 1. The stale flags of ingress, joined with the table's own error flags,
-are sampled in *S* + 1 of every event, and the ways and stash entries of a book
-stale in that view count as free. Ingress hears of a table error only after
-the next event has started, so that event can arrive dropped for its sequence
-or type. When the table's own flag of its book was set before it, the event is
-turned into a drop of a stale book and its error is removed. The scheduler
-does the same in S+3 for errors of the level pipeline. Each half has a scrubber that reads and
-rewrites sets in the slots events leave. A scrub write is cancelled when an
-event writes the same set between the scrub read and the scrub write.
+are sampled in *S* + 1 of every event, and the ways and stash entries of a
+book stale in that view count as free. Ingress hears of a table error only
+after the next event has started, so that event can arrive dropped for its
+sequence or type. When the table's own flag of its book was set before it, the
+event is turned into a drop of a stale book and its error is removed. The
+scheduler does the same in S+3 for errors of the level pipeline. Each half has
+a scrubber that reads and rewrites sets in the slots events leave. A scrub
+write is cancelled when an event writes the same set between the scrub read
+and the scrub write.
 
 Ladder
 ======
@@ -373,15 +374,15 @@ and raises no error. A clear clears the stale flag.
 
 A modify whose two changes both belong to the overflow store gets its second
 result in S+6, while the next event of its book may already be in S+3 in the
-modify's S+5. That event, unless it is a clear, is pushed into the wait
-buffer in S+3 like an event of a stopped book, and it re-checks the stale flag
-when it replays. Holding that event keeps the latency of every event of
-other books, and the replay path already exists for stopped books. Later
-events of the held event's book wait behind it and replay in free start slots
-or in their own book's start slots, so under full-rate traffic their records
-are late until a start slot is free. Cancelling the
-event's effects in S+4 instead would have to undo its ladder write-back, its
-store and overflow writes, its refill updates and its slide decision.
+modify's S+5. That event, unless it is a clear, is pushed into the wait buffer
+in S+3 like an event of a stopped book, and it re-checks the stale flag when
+it replays. Holding that event keeps the latency of every event of other
+books, and the replay path already exists for stopped books. Later events of
+the held event's book wait behind it and replay in free start slots or in
+their own book's start slots, so under full-rate traffic their records are
+late until a start slot is free. Cancelling the event's effects in S+4 instead
+would have to undo its ladder write-back, its store and overflow writes, its
+refill updates and its slide decision.
 
 The scheduler checker asserts that no event of a stopped book passes S+3,
 and so changes no ladder, store or counter while its book's slide runs, and
@@ -424,10 +425,10 @@ through slot B once the last level read of the spill has been issued,
 because its slot is one that the spill reads.
 
 An insert that finds the overflow store full loses its level. The engine
-reports the first such loss of each slide on ``move_sched_lost_valid`` in
-the cycle after the result, which is never later than the slide's done. Later inserts of the
-slide keep going, so the deepest levels are the ones kept while the store
-has room.
+reports the first such loss of each slide on ``move_sched_lost_valid`` in the
+cycle after the result, which is never later than the slide's done. Later
+inserts of the slide keep going, so the deepest levels are the ones kept while
+the store has room.
 
 A worse slide clears the summary bits of the reused words, which will hold
 the keys [*A* + 4,096, *A'* + 4,096), in S+8. It then takes the side's
