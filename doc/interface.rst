@@ -449,10 +449,12 @@ removes every overflow entry of its book. Another book is never changed.
 
 A level lost by a slide belongs to the slide's trigger, whose record has
 already left. The slide itself raises ERR_OVF_FULL: the bit is set and
-CNT_ERR[8] counts once for each slide that loses a level, by the cycle in which
-the slide ends, whatever the book's next event is and whether one comes. The
-book becomes stale under the trigger's epoch, so the next record of the book
-after the slide has the stale flag and is dropped as an event of a stale book,
+CNT_ERR[8] counts once for each slide that loses a level, no later than the
+end of the cycle in which the slide ends, so a read in any later cycle sees
+it, whatever the book's next event is and whether one comes. When that update
+meets a record of ERR_OVF_FULL in one cycle, the counter counts both. The book
+becomes stale under the trigger's epoch, so the next record of the book after
+the slide has the stale flag and is dropped as an event of a stale book,
 raising no error. A clear accepted behind the trigger is the exception. Its
 record carries no stale flag and the book is valid after it, while the slide's
 error stays counted.
@@ -469,6 +471,14 @@ changes nothing until a clear. Errors found in any unit apply to the event that
 raised them and to every later event of the book, in the order of acceptance.
 An event stopped by its book's slide is checked against the book's stale state
 when it applies, so an error found while it waited drops it.
+
+A modify whose two changes both lie deeper than the window finds a wrap or a
+full overflow store only after the next start slot has passed its ladder
+cycle. The book's next event, when it is not a clear and reaches the ladder
+2 cycles after the modify, therefore waits in the buffer of section 5.7 and
+applies as a stopped event does, after the modify's result is known. Its
+latency then depends on traffic, and so does that of the later events of the
+book that wait behind it.
 
 Epoch Reuse
 -----------
@@ -666,7 +676,9 @@ Offset    Name             Type  Description
 ========  ===============  ====  ==============================================
 
 Counters are 32 bits and wrap. A high-water field keeps the highest value seen
-since reset, and COUNTER_CLEAR leaves it unchanged. An entry of the stash stops
+since reset, and COUNTER_CLEAR leaves it unchanged. The high water of
+STASH_LEVEL includes the live count of the same cycle, so it is never below
+the live field of the same read. An entry of the stash stops
 being live when its order leaves, its book becomes stale or its book is
 cleared. An ERR_STATUS bit and its counter are updated when the record of the
 event that raised the error is queued, except for a level lost by a slide

@@ -33,6 +33,7 @@ module sdw_regs
     input logic           [        15:0] ordtab_regs_scrub_passes,
     input logic                          ingress_regs_clear_wait,
     input logic                          sched_regs_slide,
+    input logic                          sched_regs_ovf_lost,
     input logic           [   OvfIdxW:0] ovf_regs_occupancy,
     input logic           [   OvfIdxW:0] ovf_regs_high_water,
 
@@ -223,6 +224,8 @@ module sdw_regs
   logic                               report_applied;
   event_type_e                        report_type;
   logic        [NumEventCounters-1:0] event_count_inc;
+  logic        [LastError:FirstError] error_report;
+  logic        [LastError:FirstError] error_other;
   logic        [LastError:FirstError] error_raise;
 
   assign report_valid   = egress_regs_report.valid;
@@ -243,12 +246,17 @@ module sdw_regs
     event_count_inc[CntSnapshot] = egress_regs_snap_done;
   end
 
-  // A refused snapshot start raises its error here, not through a record
+  // A refused snapshot start and a slide that lost a level raise their
+  // errors here, not through a record. The loss can meet a record of
+  // ERR_OVF_FULL, so that counter may step by 2.
   always_comb begin
     for (int n = FirstError; n <= LastError; n++) begin
-      error_raise[n] = report_valid && (egress_regs_report.error == error_e'(n));
+      error_report[n] = report_valid && (egress_regs_report.error == error_e'(n));
     end
-    error_raise[ErrSnapBusy] = error_raise[ErrSnapBusy] || snap_reject;
+    error_other              = '0;
+    error_other[ErrSnapBusy] = snap_reject;
+    error_other[ErrOvfFull]  = sched_regs_ovf_lost;
+    error_raise              = error_report | error_other;
   end
 
   // ---------------------------------------------------------------------------
@@ -273,7 +281,8 @@ module sdw_regs
       if (!rst_n) begin
         error_count_q[n] <= '0;
       end else if (counter_clear || error_raise[n]) begin
-        error_count_q[n] <= counter_clear ? '0 : error_count_q[n] + 1'b1;
+        error_count_q[n] <= counter_clear ? '0 :
+            error_count_q[n] + ApbDataW'(error_report[n]) + ApbDataW'(error_other[n]);
       end
     end
   end
@@ -329,13 +338,19 @@ module sdw_regs
   // ---------------------------------------------------------------------------
   // Stash level
   // ---------------------------------------------------------------------------
+  // The flop takes the live count a cycle late, so the read takes the larger
+  // of the two and the high water is never below the live count
   logic [StashCountW-1:0] stash_high_q;
+  logic [StashCountW-1:0] stash_high;
+
+  assign stash_high = (ordtab_regs_stash_count > stash_high_q) ? ordtab_regs_stash_count :
+                                                                 stash_high_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stash_high_q <= '0;
-    end else if (ordtab_regs_stash_count > stash_high_q) begin
-      stash_high_q <= ordtab_regs_stash_count;
+    end else begin
+      stash_high_q <= stash_high;
     end
   end
 
@@ -361,7 +376,7 @@ module sdw_regs
       AddrIrqStatus:   apb_read_data = irq_status_word;
       AddrStashLevel: begin
         apb_read_data[StashCountW-1:0]           = ordtab_regs_stash_count;
-        apb_read_data[StashHighLsb+:StashCountW] = stash_high_q;
+        apb_read_data[StashHighLsb+:StashCountW] = stash_high;
       end
       AddrEpochLo:     apb_read_data = ingress_epochs[NumBooksLo-1:0];
       AddrEpochHi:     apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];

@@ -109,6 +109,7 @@ module sdw_sched
     output logic        [       OvfIdxW:0] sched_regs_ovf_high_water,
     output logic                           sched_regs_slide,
     output book_side_t                     sched_regs_slide_side,
+    output logic                           sched_regs_ovf_lost,
     output logic        [NumBookSides-1:0] sched_snap_side_busy,
     output logic        [    NumBooks-1:0] sched_ingress_block,
 
@@ -353,12 +354,29 @@ module sdw_sched
   logic         replay_stop_s3;
   logic         event_pass_s3;
   level_event_t event_s3;
+  logic         valid_s5;
+  logic         ovf_b_s5;
+  event_done_t  done_s5;
+  logic         late_hold_s3;
+  logic         late_hold_replay_s3;
+
+  // A modify with both changes in the overflow store learns of a wrap or a
+  // full store only in S+6, after its book's next event has passed S+3. That
+  // event waits instead and re-checks the stale flag when it replays. A clear
+  // passes, because the error carries the old epoch.
+  assign late_hold_s3 = valid_s5 && ovf_b_s5 &&
+                        (done_s5.ev.book == ordtab_sched_event_s3.ev.book) &&
+                        (ordtab_sched_event_s3.ev.event_type != EvClear);
+  assign late_hold_replay_s3 = valid_s5 && ovf_b_s5 &&
+                               (done_s5.ev.book == replay_event_q.ev.book) &&
+                               (replay_event_q.ev.event_type != EvClear);
 
   assign new_stop_s3 = ordtab_sched_valid_s3 &&
                        (replay_valid_q || book_stop[ordtab_sched_event_s3.ev.book] ||
-                        wait_waiting[ordtab_sched_event_s3.ev.book] ||
+                        wait_waiting[ordtab_sched_event_s3.ev.book] || late_hold_s3 ||
                         (append_stop_q && (append_book_q == ordtab_sched_event_s3.ev.book)));
-  assign replay_stop_s3 = replay_valid_q && book_stop[replay_event_q.ev.book];
+  assign replay_stop_s3 = replay_valid_q &&
+                          (book_stop[replay_event_q.ev.book] || late_hold_replay_s3);
   assign event_pass_s3 = (replay_valid_q && !replay_stop_s3) ||
                          (ordtab_sched_valid_s3 && !new_stop_s3);
   assign event_s3 = replay_valid_q ? replay_event_q : ordtab_sched_event_s3;
@@ -541,7 +559,6 @@ module sdw_sched
   store_loc_e                loc1_s3;
   logic                      wrap_next_s3;
   logic       [NumBooks-1:0] stale_q;
-  logic       [NumBooks-1:0] lost_q;
   epoch_t     [NumBooks-1:0] book_epoch_q;
 
   assign ev_s3 = event_s3.ev;
@@ -609,8 +626,8 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Event record, S+3 to S+4
   // ---------------------------------------------------------------------------
-  // A level lost by a slide marks the book's next event, unless it is a
-  // clear, which forgets the mark
+  // An event that an earlier unit dropped is still one of a stale book, so
+  // its own error gives way as well
   event_t        ev_next_s3;
   logic          side_s4;
   logic          clear_s4;
@@ -624,26 +641,10 @@ module sdw_sched
 
   always_comb begin
     ev_next_s3 = ev_s3;
-    if (!event_clear_s3 && !ev_s3.drop && stale_book_s3) begin
+    if (!event_clear_s3 && stale_book_s3) begin
       ev_next_s3.drop  = 1'b1;
       ev_next_s3.stale = 1'b1;
       ev_next_s3.error = ErrNone;
-    end
-    if (!event_clear_s3 && lost_q[ev_s3.book]) begin
-      ev_next_s3.drop  = 1'b1;
-      ev_next_s3.stale = 1'b1;
-      if (ev_s3.error == ErrNone) ev_next_s3.error = ErrOvfFull;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q <= '0;
-    end else begin
-      for (int b = 0; b < NumBooks; b++) begin
-        if (event_pass_s3 && (ev_s3.book == book_t'(b))) lost_q[b] <= 1'b0;
-        if (move_lost_valid && (move_lost_book == book_t'(b))) lost_q[b] <= 1'b1;
-      end
     end
   end
 
@@ -751,8 +752,6 @@ module sdw_sched
   // Event record, S+4 to S+5
   // ---------------------------------------------------------------------------
   event_done_t       done_next_s4;
-  logic              valid_s5;
-  event_done_t       done_s5;
   logic              swap_s5;
   logic              store_a_s5;
   logic              store_b_s5;
@@ -764,7 +763,6 @@ module sdw_sched
   logic              in0_s5;
   logic              in1_s5;
   logic              ovf_a_s5;
-  logic              ovf_b_s5;
   logic              ovf_first1_s5;
   logic        [1:0] create_s5;
   key_t        [1:0] create_key_s5;
@@ -1078,6 +1076,9 @@ module sdw_sched
     lost_books = '0;
     if (move_lost_valid) lost_books[move_lost_book] = 1'b1;
   end
+
+  // The slide raises ERR_OVF_FULL itself, because its trigger's record has left
+  assign sched_regs_ovf_lost = move_lost_valid;
 
   sdw_sched_stale u_stale (
       .clk                    (clk),
