@@ -137,6 +137,11 @@ typedef struct {
   int          record_ovf;
   int          record_levels[NUM_SIDES];
 
+  /* Beat 0 of the last event taken with the order's side, kept for a modify,
+   * delete or execute dropped by the stale or sequence check */
+  int          order_top_valid;
+  svBitVecVal  order_top[SDW_BEAT_WORDS];
+
   /* Anchor moves made by the last event, per side */
   int          slid[NUM_SIDES];
   int          slide_levels[NUM_SIDES];
@@ -859,6 +864,18 @@ static int pack_delta(const model_t *model, const event_in_t *event, int event_s
   return listed;
 }
 
+/* Side of the order a dropped modify, delete or execute names, or -1. A stale
+ * book keeps its orders until a clear. */
+static int dropped_order_side(const book_state_t *state, const event_in_t *event)
+{
+  const order_t *order;
+
+  if (event->type != EV_MODIFY && event->type != EV_DELETE && event->type != EV_EXECUTE)
+    return -1;
+  order = map_find(&state->orders, event->id);
+  return order ? order->side : -1;
+}
+
 static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec0, svBitVecVal *rec1)
 {
   event_in_t    event;
@@ -870,6 +887,8 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   int           error    = 0;
   int           beats    = 1;
   int           slide_side = -1;
+  int           stale_drop;
+  int           order_side = -1;
   int           logical  = 0;
   int           stash;
   int           book;
@@ -882,6 +901,7 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
   model->slid[ASK] = 0;
   model->cnt_events++;
   model->cnt_records++;
+  stale_drop = event.type != EV_CLEAR && state->stale;
 
   /* Clear, stale, sequence, type, then table checks */
   if (event.type == EV_CLEAR) {
@@ -906,6 +926,10 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
     }
   }
 
+  /* A drop by the stale or sequence check may show the order's side */
+  if (stale_drop || error == SDW_ERR_SEQ_GAP)
+    order_side = dropped_order_side(state, &event);
+
   if (error) {
     model->err_count[error]++;
     model->err_status |= 1u << error;
@@ -915,6 +939,9 @@ static int model_apply(model_t *model, const svBitVecVal *beat, svBitVecVal *rec
 
   /* Records */
   pack_top(model, &event, event_side, rejected, rec0);
+  model->order_top_valid = order_side >= 0;
+  if (order_side >= 0)
+    pack_top(model, &event, order_side, rejected, model->order_top);
   if (rejected || pack_delta(model, &event, event_side, changes, num_changes, rec1) == 0)
     memset(rec1, 0, SDW_BEAT_WORDS * sizeof(svBitVecVal));
   else
@@ -1272,6 +1299,17 @@ int sdw_model_record_ovf(void)
 int sdw_model_record_levels(int side)
 {
   return model_get()->record_levels[side & 1];
+}
+
+int sdw_model_order_top(svBitVecVal *rec0)
+{
+  const model_t *model = model_get();
+
+  if (model->order_top_valid)
+    memcpy(rec0, model->order_top, sizeof(model->order_top));
+  else
+    memset(rec0, 0, sizeof(model->order_top));
+  return model->order_top_valid;
 }
 
 int sdw_model_last_slide(int side, int *levels, long long *from, long long *to)

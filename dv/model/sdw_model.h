@@ -129,6 +129,11 @@ unsigned sdw_model_slides(void);
 int      sdw_model_record_ovf(void);
 int      sdw_model_record_levels(int side);
 
+/* Beat 0 of the last event with the order's side instead of the beat's:
+ * returns 1 for a modify, delete or execute dropped by the stale or sequence
+ * check whose order the book still holds, else 0 */
+int      sdw_model_order_top(svBitVecVal *rec0);
+
 /* Anchor move of one side made by the last applied event: returns 1 when that
  * side slid, with the levels it moved to or from overflow (a spill that found
  * the store full counts) and the anchors before and after. */

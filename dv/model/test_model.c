@@ -385,6 +385,64 @@ static void test_table_errors(void)
 }
 
 /* -----------------------------------------------------------------------------
+ * Order side of dropped events
+ * -------------------------------------------------------------------------- */
+static const step_t order_side_steps[] = {
+  {"bid 500", ADD, 9, BID, 1, 500, 5, 10,
+   BID, 0, 1, 500, 5, 0, 0, 0, 1, 0},
+  {"ask 510", ADD, 9, ASK, 2, 510, 3, 11,
+   ASK, 0, 1, 500, 5, 1, 510, 3, 1, 0},
+  {"second ask 510", ADD, 9, ASK, 3, 510, 4, 12,
+   ASK, 0, 1, 500, 5, 1, 510, 7, 2, 0},
+  {"gap delete of an ask, beat side bid", DELETE, 9, BID, 2, 0, 0, 20,
+   BID, STALE | REJECTED, 1, 500, 5, 1, 510, 7, 1, 0},
+  {"stale modify of an ask", MODIFY, 9, BID, 3, 511, 9, 13,
+   BID, STALE | REJECTED, 1, 500, 5, 1, 510, 7, 1, 0},
+  {"stale execute of no order", EXECUTE, 9, BID, 8, 0, 1, 14,
+   BID, STALE | REJECTED, 1, 500, 5, 1, 510, 7, 1, 0},
+  {"stale add", ADD, 9, ASK, 4, 512, 1, 15,
+   ASK, STALE | REJECTED, 1, 500, 5, 1, 510, 7, 2, 0},
+  {"clear 9", CLEAR, 9, BID, 0, 0, 0, 0,
+   BID, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+  {"bid 500 again", ADD, 9, BID, 5, 500, 5, 30,
+   BID, 0, 1, 500, 5, 0, 0, 0, 1, 0},
+  {"ask 520", ADD, 9, ASK, 6, 520, 2, 31,
+   ASK, 0, 1, 500, 5, 1, 520, 2, 1, 0},
+  {"zero modify of the ask", MODIFY, 9, BID, 6, 520, 0, 32,
+   ASK, STALE | REJECTED, 1, 500, 5, 1, 520, 2, 1, 0},
+};
+
+static void check_order_top(int valid, int side, unsigned best_count, const char *name)
+{
+  svBitVecVal top[8];
+  char        detail[96];
+  int         got = sdw_model_order_top(top);
+
+  snprintf(detail, sizeof(detail), "valid %d side %d count %u, expected valid %d side %d count %u", got,
+           (int)get_field(top, 6, 1), (unsigned)get_field(top, 16, 16), valid, side, best_count);
+  check(got == valid && (!valid || (get_field(top, 6, 1) == (uint64_t)side &&
+                                    get_field(top, 16, 16) == best_count)),
+        name, detail);
+}
+
+static void test_order_side(void)
+{
+  sdw_model_reset();
+  run_steps(order_side_steps, 3);
+  check_order_top(0, 0, 0, "applied add has no order side");
+  run_steps(order_side_steps + 3, 1);
+  check_order_top(1, ASK, 2, "gap drop shows the order side");
+  run_steps(order_side_steps + 4, 1);
+  check_order_top(1, ASK, 2, "stale drop shows the order side");
+  run_steps(order_side_steps + 5, 1);
+  check_order_top(0, 0, 0, "stale drop of no order");
+  run_steps(order_side_steps + 6, 1);
+  check_order_top(0, 0, 0, "stale add");
+  run_steps(order_side_steps + 7, 4);
+  check_order_top(0, 0, 0, "table check drop");
+}
+
+/* -----------------------------------------------------------------------------
  * Window and anchors
  * -------------------------------------------------------------------------- */
 static const step_t window_steps[] = {
@@ -1957,6 +2015,7 @@ int main(void)
   test_levels();
   test_sequence();
   test_table_errors();
+  test_order_side();
   test_window();
   test_stash();
   test_stale_entries();

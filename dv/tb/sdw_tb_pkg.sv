@@ -41,6 +41,7 @@ package sdw_tb_pkg;
   import "DPI-C" function int sdw_model_ovf_high_water();
   import "DPI-C" function int sdw_model_record_ovf();
   import "DPI-C" function int sdw_model_record_levels(input int side);
+  import "DPI-C" function int sdw_model_order_top(output bit [BeatW-1:0] rec0);
   import "DPI-C" function void sdw_gen_init(input int unsigned seed, input int profile);
   import "DPI-C" function void sdw_gen_next(output bit [BeatW-1:0] beat);
 
@@ -185,6 +186,8 @@ package sdw_tb_pkg;
     bit [BeatW-1:0] beat0;
     bit [BeatW-1:0] beat1;
     int             beats;
+    bit             order_valid;    // order_beat0 is also allowed
+    bit [BeatW-1:0] order_beat0;    // beat 0 with the order's side and best count
     longint         accept_cycle;
     longint         index;
     bit [1:0]       slid;           // sides whose anchor the model moved
@@ -221,6 +224,7 @@ package sdw_tb_pkg;
     int          max_latency;
     longint      records;
     longint      mismatches;
+    longint      order_side_records;
 
     // Slides: model moves against pulses of the design's slide counter. The
     // testbench turns this off when sdw_top has no slide counter nets, and no
@@ -292,6 +296,7 @@ package sdw_tb_pkg;
       max_latency   = 0;
       records       = 0;
       mismatches    = 0;
+      order_side_records = 0;
       max_slide_record_latency = 0;
       late_count    = 0;
       late_behind   = 0;
@@ -397,6 +402,7 @@ package sdw_tb_pkg;
       entry.event_beat   = beat;
       entry.stopped      = book_stopped(book);
       entry.beats        = sdw_model_apply(beat, entry.beat0, entry.beat1);
+      entry.order_valid  = sdw_model_order_top(entry.order_beat0) != 0;
       entry.record_ovf   = sdw_model_record_ovf();
       entry.accept_cycle = cycle;
       entry.index        = index;
@@ -635,7 +641,20 @@ package sdw_tb_pkg;
       $display("  event    %h  %s", entry.event_beat, describe_event(entry.event_beat));
       $display("  expect 0 %h  %s", entry.beat0, describe_beat(entry.beat0));
       if (entry.beats == 2) $display("  expect 1 %h  %s", entry.beat1, describe_beat(entry.beat1));
+      if (entry.order_valid)
+        $display("  or     0 %h  %s", order_side_beat(entry), describe_beat(order_side_beat(entry)));
       foreach (actual[i]) $display("  actual %0d %h  %s", i, actual[i], describe_beat(actual[i]));
+    endfunction
+
+    // A modify, delete or execute dropped by the stale or sequence check may
+    // show the order's side and its best count. Only those two fields are
+    // taken from the model's order-side beat.
+    function bit [BeatW-1:0] order_side_beat(expect_t entry);
+      top_record_t expected = top_record_t'(entry.beat0);
+      top_record_t order    = top_record_t'(entry.order_beat0);
+      expected.side       = order.side;
+      expected.best_count = order.best_count;
+      return BeatW'(expected);
     endfunction
 
     // Output side: one whole record with the cycle its first beat was valid
@@ -666,6 +685,11 @@ package sdw_tb_pkg;
 
       same = beats.size() == entry.beats && beats[0] == entry.beat0;
       if (same && entry.beats == 2) same = beats[1] == entry.beat1;
+      if (!same && entry.order_valid && entry.beats == 1 && beats.size() == 1 &&
+          beats[0] == order_side_beat(entry)) begin
+        same = 1'b1;
+        order_side_records++;
+      end
       latency = int'(first_valid_cycle - entry.accept_cycle);
       if (!same) begin
         mismatches++;

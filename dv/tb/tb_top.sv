@@ -616,6 +616,8 @@ module tb_top;
     scoreboard.slide_summary();
     scoreboard.latency_summary();
     if (assertions_off) fail("assertions were off");
+    $display("INFO records: %0d dropped events showed the order's side and best count",
+             scoreboard.order_side_records);
     failures = scoreboard.failures;
     $display("RESULT test=%s seed=%0d events=%0d records=%0d mismatches=%0d max_latency=%0d stalls=%0d stopped=%0d stopped_max=%0d slide_max=%0d refill_max=%0d figures=%0d checks=%0d failures=%0d %s",
              test_name, seed, events_accepted, scoreboard.records, scoreboard.mismatches,
