@@ -246,6 +246,20 @@ stop_empty_reset    51    Sides emptied right behind their slide,    Paced, stop
 stop_bank_modify    52    Price-changing modifies whose levels lie   Stop checks, refill time,
                           below the ladder in one bank at the full   held-off cycles printed
                           rate, with a ladder delete every 8 slots
+out_room_replay     53    Stopping books whose events replay as      Walks equal the model at every
+                          two-beat records, repeated walks and       SNAP_END, walk level count,
+                          ``m_axis_tready`` high half of the time,   held-off cycles printed
+                          then 30,000 events of the band walk
+key_extremes        54    Levels at both ends of the 32-bit price    Latency limit, slide budget,
+                          range on both sides, slides across it,     registers after every phase,
+                          walks, random traffic near both ends       snapshots
+refill_head_switch  55    Deletes of the best levels with refills    Registers, snapshots,
+                          searching the overflow store, a slide      held-off cycles printed
+                          that moves nothing and an add at once,
+                          then 300,000 cycles of random traffic
+ingress_held_start  56    One-bank price-changing modifies and       Latency limit, no slide,
+                          ladder deletes, beats in bursts with       held-off cycles and refill
+                          random gaps                                time printed
 ==================  ====  =========================================  ==============================
 
 Tests 35 to 40 were written for the held writes and deferred changes of an
@@ -647,6 +661,54 @@ the other books only resize levels they already hold. The level-32 deficit of
 ``stop_sweep`` and ``stop_bank_modify`` is checked against 8 cycles after
 deletes and executes, as in every test, except for books 4 and 5 of
 ``stop_sweep``, and printed after price-changing modifies.
+
+Limit Cases
+-----------
+
+Tests 53 to 56 drive cases at the limits of the output queue, the key range,
+the refill contexts and the start slots. Every record is compared with the
+model and every register the model predicts is read after each phase. Tests
+53 and 55 have output backpressure or guard-band walks on many books, so
+their latency, input stalls, slide times and refill times are printed only.
+The cases are given in the table below.
+
+==================  ===========================================================
+Test                Cases
+==================  ===========================================================
+out_room_replay     Book 0 holds 40 levels per side, takes no events and is
+                    walked again and again, each walk checked at its SNAP_END
+                    against the model and against the SNAP_LEVEL records
+                    received. Books 1 to 6 alternate a 4-level spill and
+                    restore, two books per round with the second trigger 1 to
+                    4 beats behind the first, each followed by five size
+                    changes behind the touch. Books 7 to 15 send two-beat
+                    records. ``m_axis_tready`` is high in 50% of the cycles,
+                    35% or 65% in some rounds. The band walk follows with one
+                    book walked under its own traffic
+key_extremes        Book 1 from reset, one event every 2 cycles: asks at
+                    2147483647 and -2147483648, then the second deleted. The
+                    model must give anchors 2147483264 and -2147483968, one
+                    overflow level and two slides. Book 2 does the same with
+                    bids, whose keys reach 2^31. Book 3 holds four levels near
+                    each end on both sides, slides across the range and back,
+                    and moves an order of each side to the other end. Book 5
+                    takes 3,000 random events within 120 ticks of both ends
+refill_head_switch  One side of every book holds its touch at 340, levels at
+                    500, 505 and 508, 25 levels from 600 and 20 from 6,000 in
+                    the overflow store. The four best are deleted, the fourth
+                    sliding the anchor to 256 with nothing to move, and an add
+                    at 590, 300, 4,300, 700 or 6,050 follows at once, back to
+                    back in one pass and with 1 to 3 other beats between the
+                    deletes in the next. The random part trades near the
+                    touches of books 0 to 11 while books 12 to 15 move their
+                    mid 40 ticks at a time and cancel the levels it passes,
+                    with six levels per side 3,600 to 5,200 ticks out
+ingress_held_start  Books 0 to 7 as in ``stop_bank_modify``, with a ladder
+                    delete every 16 slots. Books 8 to 15 hold 50 levels on odd
+                    keys and lose their best level every 8 slots. Five rounds
+                    of 480 events have random input gaps and the sixth is back
+                    to back
+==================  ===========================================================
 
 Running
 =======

@@ -62,6 +62,10 @@ declare -A seeds=(
   [stop_sweep]=50
   [stop_empty_reset]=51
   [stop_bank_modify]=52
+  [out_room_replay]=53
+  [key_extremes]=54
+  [refill_head_switch]=55
+  [ingress_held_start]=56
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
@@ -72,6 +76,7 @@ order+=" slide_dr1 slide_dr5 held_many slide_many_sides slide_flow_rate"
 order+=" clear_behind_defer defer_errors held_drop double_loss slide_refill defer_better"
 order+=" stop_spill_restore stop_many_books stop_walk stop_clear_gap stop_ovf_full stop_stash"
 order+=" stop_port_share stop_snapshot stop_fast stop_sweep stop_empty_reset stop_bank_modify"
+order+=" out_room_replay key_extremes refill_head_switch ingress_held_start"
 tests=${TESTS:-$order}
 
 cd "$root"

@@ -940,6 +940,7 @@ module tb_top;
   `include "tests_flow.svh"
   `include "tests_hazard.svh"
   `include "tests_stop.svh"
+  `include "tests_limits.svh"
 
   initial begin
     longint events;
@@ -1099,6 +1100,10 @@ module tb_top;
       "stop_sweep":         test_stop_sweep();
       "stop_empty_reset":   test_stop_empty_reset();
       "stop_bank_modify":   test_stop_bank_modify();
+      "out_room_replay":    test_out_room_replay(events > 0 ? events : 30_000);
+      "key_extremes":       test_key_extremes();
+      "refill_head_switch": test_refill_head_switch(events > 0 ? events : 300_000);
+      "ingress_held_start": test_ingress_held_start();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase
