@@ -256,7 +256,7 @@ key_extremes        54    Levels at both ends of the 32-bit price    Latency lim
 refill_head_switch  55    Deletes of the best levels with refills    Registers, snapshots,
                           searching the overflow store, a slide      held-off cycles printed
                           that moves nothing and an add at once,
-                          then 300,000 cycles of random traffic
+                          then 250,000 cycles of random traffic
 ingress_held_start  56    One-bank price-changing modifies and       Latency limit, no slide,
                           ladder deletes, beats in bursts with       held-off cycles and refill
                           random gaps                                time printed
@@ -694,15 +694,21 @@ key_extremes        Book 1 from reset, one event every 2 cycles: asks at
                     and moves an order of each side to the other end. Book 5
                     takes 3,000 random events within 120 ticks of both ends
 refill_head_switch  One side of every book holds its touch at 340, levels at
-                    500, 505 and 508, 25 levels from 600 and 20 from 6,000 in
-                    the overflow store. The four best are deleted, the fourth
-                    sliding the anchor to 256 with nothing to move, and an add
-                    at 590, 300, 4,300, 700 or 6,050 follows at once, back to
-                    back in one pass and with 1 to 3 other beats between the
-                    deletes in the next. The random part trades near the
-                    touches of books 0 to 11 while books 12 to 15 move their
-                    mid 40 ticks at a time and cancel the levels it passes,
-                    with six levels per side 3,600 to 5,200 ticks out
+                    500, 505 and 508, 30 levels from 600, 0 to 3 levels from
+                    3,000 and 8 from 6,000 in the overflow store. The four
+                    best are deleted, the fourth sliding the anchor to 256
+                    with nothing to move, and an add at 590, 300, 4,300, 700
+                    or 6,050 follows at once, back to back in one pass and
+                    with random input gaps and 0 to 3 other beats between the
+                    deletes in the next. Six timed rounds then send the first
+                    three deletes of one book back to back, wait 0 to 5 idle
+                    cycles, and send the fourth delete and the add back to
+                    back. The random part trades near the touches of books 0
+                    to 11 while books 12 to 15 move their mid 40 ticks at a
+                    time and cancel the levels it passes, with 36 levels 4
+                    ticks apart and six levels 3,600 to 5,200 ticks out per
+                    side. Each step of a walking book goes out as one run of
+                    beats
 ingress_held_start  Books 0 to 7 as in ``stop_bank_modify``, with a ladder
                     delete every 16 slots. Books 8 to 15 hold 50 levels on odd
                     keys and lose their best level every 8 slots. Five rounds

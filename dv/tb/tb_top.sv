@@ -1102,7 +1102,7 @@ module tb_top;
       "stop_bank_modify":   test_stop_bank_modify();
       "out_room_replay":    test_out_room_replay(events > 0 ? events : 30_000);
       "key_extremes":       test_key_extremes();
-      "refill_head_switch": test_refill_head_switch(events > 0 ? events : 300_000);
+      "refill_head_switch": test_refill_head_switch(events > 0 ? events : 250_000);
       "ingress_held_start": test_ingress_held_start();
 
       default: fail($sformatf("unknown test %s", test_name));

@@ -205,6 +205,7 @@ task automatic test_out_room_replay(longint events);
   limits_sink(1'b0);
   window_phase(test, $sformatf("%0d rounds of two stopping books under walks of book %0d", RoomRounds,
                                RoomWalkBook));
+  if (model_stale_bits() != 0) fail($sformatf("the rounds left stale books 0x%04h in the model", model_stale_bits()));
   $display("INFO %s: %0d walks of book %0d checked at their SNAP_END", test, limits_walks, RoomWalkBook);
   if (limits_walks < 3) fail($sformatf("only %0d walks ended during the rounds", limits_walks));
   flow_snapshots(sliders, "sliding books after the rounds");
@@ -226,6 +227,7 @@ task automatic test_out_room_replay(longint events);
   $display("INFO %s: %0d model slides, %0d of them moving levels, %0d walks in all", test,
            sdw_model_counter('h090), scoreboard.model_small_moves + scoreboard.model_large_moves, limits_walks);
   limits_end(test);
+  window_summary(test);
 endtask
 
 // =============================================================================
@@ -367,9 +369,10 @@ endtask
 // Refills in flight when a slide moves nothing
 // =============================================================================
 // Directed part: one side of every book holds its touch at a + 340, three
-// levels at a + 500, a + 505 and a + 508, 25 window levels from a + 600 and
-// 20 overflow levels from a + 6000, so the ladder reaches into the overflow
-// store. Deleting the four best levels back to back starts refills that
+// levels at a + 500, a + 505 and a + 508 and 30 window levels from a + 600,
+// which fill the ladder. Below it lie 0 to 3 window levels from a + 3000 and
+// 8 overflow levels from a + 6000, so successive refills move from the
+// window search to the overflow search. Deleting the four best levels back to back starts refills that
 // search the store, and the fourth moves the touch to a + 600, which slides
 // the anchor to a + 256 with nothing to move. An add on the same side
 // follows at once, at a key that varies by book.
@@ -379,8 +382,9 @@ function automatic void head_build(int book, int side);
   longint near[3] = '{500, 505, 508};
   key_add(book, side, 0, a + 340, 30);
   foreach (near[i]) key_add(book, side, 1 + i, a + near[i], 31 + i);
-  for (int i = 0; i < 25; i++) key_add(book, side, 10 + i, a + 600 + 40 * i, 40 + i);
-  for (int i = 0; i < 20; i++) key_add(book, side, 50 + i, a + 6000 + 100 * i, 60 + i);
+  for (int i = 0; i < 30; i++) key_add(book, side, 10 + i, a + 600 + 40 * i, 40 + i);
+  for (int i = 0; i < book % 4; i++) key_add(book, side, 45 + i, a + 3000 + 100 * i, 20 + i);
+  for (int i = 0; i < 8; i++) key_add(book, side, 50 + i, a + 6000 + 100 * i, 60 + i);
   flow_build_side(book, 1 - side, 3, none);
 endfunction
 
@@ -406,15 +410,41 @@ function automatic void head_case(int book, int side, int variant, int gap);
   key_add(book, side, 90, a + added[variant], 9);
 endfunction
 
+// Timed case: the first three deletes back to back, then the given number of
+// idle cycles, then the fourth delete and the add back to back. Sweeping the
+// idle cycles puts the fourth delete on both phases with an empty input
+// queue, so the add can be accepted in the very next cycle while the three
+// refills run.
+task automatic head_timed(int book, int side, int idle, int variant);
+  bit [BeatW-1:0] focus[$];
+  longint         a = flow_anchor(book, side);
+  longint         added[5] = '{590, 300, 4300, 700, 6050};
+  for (int i = 0; i < 4; i++) key_delete(book, side, i);
+  key_add(book, side, 90, a + added[variant], 9);
+  stop_take(focus);
+
+  @(negedge clk);
+  for (int i = 0; i < 3; i++) directed.beats.push_back(focus.pop_front());
+  while (directed.beats.size() != 0 || offer_active) @(negedge clk);
+  repeat (idle) @(negedge clk);
+  directed.beats.push_back(focus.pop_front());
+  directed.beats.push_back(focus.pop_front());
+  while (directed.beats.size() != 0 || offer_active) @(negedge clk);
+  repeat (24) @(negedge clk);
+endtask
+
 // Random part: books 0 to 11 trade near their touches, and books 12 to 15
 // move their mid 40 ticks at a time, cancelling the levels it passes. Each
-// walking side keeps 30 levels every 4 ticks from the mid and 6 levels 3,600
-// to 5,200 ticks out. The ladder holds the near levels and the first far
-// ones, so its refills search the overflow store, and the slides move far
-// levels into and out of the window.
+// walking side keeps 36 levels every 4 ticks from the mid and 6 levels 3,600
+// to 5,200 ticks out. The ladder holds 34 near levels, so its refills search
+// the window and then the overflow store, and the slides move far levels
+// into and out of the window.
 localparam int HeadWalkers = 4;
+localparam int HeadPasses  = 2;
+localparam int HeadIdles   = 6;
 localparam int HeadSerial  = 200_000;
 localparam int HeadFar     = 6;
+localparam int HeadNear    = 36;
 
 int head_mid[NumBooks];
 int head_trend[NumBooks];
@@ -446,7 +476,7 @@ function automatic void head_walker_build(int book);
   head_trend[book] = book % 2 != 0 ? 1 : -1;
   for (int side = 0; side < 2; side++) begin
     head_near[book][side].delete();
-    for (int j = 0; j < 30; j++) head_near_level(book, side, head_price(side, head_mid[book], 1 + 4 * j));
+    for (int j = 0; j < HeadNear; j++) head_near_level(book, side, head_price(side, head_mid[book], 1 + 4 * j));
     for (int slot = 0; slot < HeadFar; slot++) head_far_level(book, side, slot);
   end
 endfunction
@@ -462,14 +492,14 @@ function automatic void head_walker_step(int book);
     prices.delete();
     foreach (head_near[book][side][p]) begin
       distance = side != 0 ? p - head_mid[book] : head_mid[book] - p;
-      if (distance < 1 || distance > 120) prices.push_back(p);
+      if (distance < 1 || distance > 4 * HeadNear) prices.push_back(p);
     end
     foreach (prices[i]) begin
       sc_delete(book, head_near[book][side][prices[i]]);
       head_near[book][side].delete(prices[i]);
     end
 
-    for (int j = 0; j < 30; j++) begin
+    for (int j = 0; j < HeadNear; j++) begin
       price = head_price(side, head_mid[book], 1 + 4 * j);
       if (!head_near[book][side].exists(price)) head_near_level(book, side, price);
     end
@@ -484,14 +514,36 @@ function automatic void head_walker_step(int book);
   end
 endfunction
 
-// Beats still waiting are merged with the new ones, which keeps each book's
-// order
+// A walking book's step goes out as one run of beats, so a delete of its
+// touch is often followed at once by an add on the same side. The runs are
+// placed at random between the shuffled beats of the other books.
 function automatic void head_random_chunk(int events);
-  int ordinary[$];
+  bit [BeatW-1:0] waiting[$];
+  bit [BeatW-1:0] ordinary_beats[$];
+  bit [BeatW-1:0] walker_beats[HeadWalkers][$];
+  int             ordinary[$];
+  int             cut;
+
+  waiting = directed.beats;
+  directed.beats.delete();
   flow_list(ordinary, 0, NumBooks - HeadWalkers);
-  for (int b = NumBooks - HeadWalkers; b < NumBooks; b++) head_walker_step(b);
   flow_ordinary(ordinary, events, 8);
   limits_shuffle();
+  ordinary_beats = directed.beats;
+  directed.beats.delete();
+  for (int w = 0; w < HeadWalkers; w++) begin
+    head_walker_step(NumBooks - HeadWalkers + w);
+    walker_beats[w] = directed.beats;
+    directed.beats.delete();
+  end
+
+  directed.beats = waiting;
+  for (int w = 0; w < HeadWalkers; w++) begin
+    cut = int'(draw(events / HeadWalkers + 1));
+    for (int i = 0; i < cut && ordinary_beats.size() != 0; i++) directed.beats.push_back(ordinary_beats.pop_front());
+    foreach (walker_beats[w][i]) directed.beats.push_back(walker_beats[w][i]);
+  end
+  while (ordinary_beats.size() != 0) directed.beats.push_back(ordinary_beats.pop_front());
 endfunction
 
 task automatic test_refill_head_switch(longint cycles);
@@ -508,23 +560,41 @@ task automatic test_refill_head_switch(longint cycles);
   fill_enable              = 1'b0;
   flow_list(books, 0, NumBooks);
 
-  // Directed: back to back, then with 1 to 3 other beats between deletes
-  for (int pass = 0; pass < 2; pass++) begin
+  // Directed: back to back, then with random input gaps and 1 to 3 other
+  // beats between the deletes
+  for (int pass = 0; pass < HeadPasses; pass++) begin
     tracked.delete();
     for (int b = 0; b < NumBooks; b++) head_build(b, b % 2);
     interleave_books();
     if (pass == 0) begin
       pace = PaceBurst;
       restart(SourceDirected, 0, 0, 0);
+    end else begin
+      pace = PaceRandom;
     end
     window_phase(test, $sformatf("pass %0d: ladders reaching into the overflow store", pass));
     for (int b = 0; b < NumBooks; b++) begin
       head_filler(b, 3);
-      head_case(b, b % 2, (b + pass) % 5, pass == 0 ? 0 : 1 + b % 3);
+      head_case(b, b % 2, (b + pass) % 5, pass == 0 ? 0 : (b + pass) % 4);
     end
     window_phase(test, $sformatf("pass %0d: four best levels deleted, the fourth slides with nothing to move, add at once",
                                  pass));
     flow_snapshots(books, $sformatf("pass %0d", pass));
+    if (model_stale_bits() != 0) fail($sformatf("pass %0d left stale books 0x%04h in the model", pass, model_stale_bits()));
+    for (int b = 0; b < NumBooks; b++) sc_clear(b);
+  end
+
+  // Timed: one book at a time, every idle count from 0 to 5
+  pace = PaceBurst;
+  for (int idle = 0; idle < HeadIdles; idle++) begin
+    for (int b = 0; b < NumBooks; b++) head_build(b, b % 2);
+    interleave_books();
+    window_phase(test, $sformatf("timed round %0d: ladders reaching into the overflow store", idle));
+    for (int b = 0; b < NumBooks; b++) head_timed(b, b % 2, idle, (b + idle) % 5);
+    window_phase(test, $sformatf("timed round %0d: fourth delete %0d idle cycles after the third, add at once", idle,
+                                 idle));
+    if (model_stale_bits() != 0)
+      fail($sformatf("timed round %0d left stale books 0x%04h in the model", idle, model_stale_bits()));
     for (int b = 0; b < NumBooks; b++) sc_clear(b);
   end
 
@@ -538,7 +608,7 @@ task automatic test_refill_head_switch(longint cycles);
   limits_shuffle();
   start = cycle;
   while (cycle - start < cycles) begin
-    head_random_chunk(240);
+    head_random_chunk(100);
     chunks++;
     while (directed.beats.size() > 200) @(posedge clk);
   end
@@ -548,6 +618,7 @@ task automatic test_refill_head_switch(longint cycles);
            sdw_model_counter('h090), scoreboard.model_small_moves + scoreboard.model_large_moves,
            sdw_model_ovf_high_water());
   limits_end(test);
+  window_summary(test);
 endtask
 
 // =============================================================================
@@ -623,4 +694,5 @@ task automatic test_ingress_held_start();
   flow_summary(test);
   if (scoreboard.model_slides != 0) fail($sformatf("%0d model slides, none intended", scoreboard.model_slides));
   limits_end(test);
+  window_summary(test);
 endtask
