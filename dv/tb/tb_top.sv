@@ -947,6 +947,7 @@ module tb_top;
   `include "tests_flow.svh"
   `include "tests_hazard.svh"
   `include "tests_stop.svh"
+  `include "tests_limits.svh"
   `include "tests_errors.svh"
 
   initial begin
@@ -1107,6 +1108,10 @@ module tb_top;
       "stop_sweep":         test_stop_sweep();
       "stop_empty_reset":   test_stop_empty_reset();
       "stop_bank_modify":   test_stop_bank_modify();
+      "out_room_replay":    test_out_room_replay(events > 0 ? events : 30_000);
+      "key_extremes":       test_key_extremes();
+      "refill_head_switch": test_refill_head_switch(events > 0 ? events : 250_000);
+      "ingress_held_start": test_ingress_held_start();
       "stale_behind_error":    test_stale_behind_error();
       "modify_wrap_next":      test_modify_wrap_next();
       "slide_loss_clear":      test_slide_loss_clear();
