@@ -398,18 +398,21 @@ module sdw_egress
   // Walk record slot
   // ---------------------------------------------------------------------------
   // A walk record takes a cycle with no event record. Normally it waits until
-  // the queue holds at most one beat and leaves room for an event start in
-  // the same cycle, so with m_axis_tready high it never delays an event
-  // record. A record that has waited too long takes any free beat, and the
-  // room offered to ingress keeps one beat back for it.
-  logic queue_short;
-  logic snap_normal;
-  logic snap_forced;
+  // the queue holds at most one beat and leaves room for an event start and a
+  // replay in the same cycle, so with m_axis_tready high it never delays an
+  // event record. A record that has waited too long takes any beat left free
+  // by the start and replay of its cycle, and from the next cycle on the room
+  // offered to both keeps one beat back for it.
+  logic    queue_short;
+  logic    snap_normal;
+  logic    snap_forced;
+  credit_t event_taken;
 
+  assign event_taken = (ingress_egress_start ? credit_t'(RecordBeats) : credit_t'(0)) +
+                       (sched_egress_wait_pop ? credit_t'(RecordBeats) : credit_t'(0));
   assign queue_short = |bank_empty;
   assign snap_normal = queue_short && (free_q >= credit_t'(2 * RecordBeats + 1));
-  assign snap_forced = snap_urgent &&
-                       (free_q > (ingress_egress_start ? credit_t'(RecordBeats) : credit_t'(0)));
+  assign snap_forced = snap_urgent && (free_q > event_taken);
   assign snap_push = snap_valid && !sched_egress_valid_s6 && (snap_normal || snap_forced);
 
   // ---------------------------------------------------------------------------

@@ -124,10 +124,11 @@ module sdw_egress_sva
   assert property (sched_egress_wait_push |-> pending_q != '0);
 
   // A walk record never shares a cycle with an event record, and never takes
-  // a beat that an event start of the same cycle needs
+  // a beat that a start or replay of the same cycle needs
   a_snap_slot :
   assert property (snap_push |-> !sched_egress_valid_s6 &&
-                   free_q > (ingress_egress_start ? 6'(RecordBeats) : 6'd0));
+                   free_q > (ingress_egress_start ? 6'(RecordBeats) : 6'd0) +
+                            (sched_egress_wait_pop ? 6'(RecordBeats) : 6'd0));
 
   a_credit_sum :
   assert property (8'(free_q) + 8'(RecordBeats) * 8'(pending_q) + 8'(queued) == 8'(QueueBeats));
@@ -148,20 +149,20 @@ endmodule
 /* verilator lint_on SYNCASYNCNET */
 
 bind sdw_egress sdw_egress_sva u_sdw_egress_sva (
-    .clk                  (clk),
-    .rst_n                (rst_n),
-    .sched_egress_valid_s6(sched_egress_valid_s6),
-    .ingress_egress_start (ingress_egress_start),
-    .egress_ingress_room  (egress_ingress_room),
-    .sched_egress_wait_push(sched_egress_wait_push),
-    .sched_egress_wait_pop(sched_egress_wait_pop),
+    .clk                     (clk),
+    .rst_n                   (rst_n),
+    .sched_egress_valid_s6   (sched_egress_valid_s6),
+    .ingress_egress_start    (ingress_egress_start),
+    .egress_ingress_room     (egress_ingress_room),
+    .sched_egress_wait_push  (sched_egress_wait_push),
+    .sched_egress_wait_pop   (sched_egress_wait_pop),
     .egress_sched_replay_room(egress_sched_replay_room),
-    .m_axis_tvalid        (m_axis_tvalid),
-    .m_axis_tready        (m_axis_tready),
-    .m_axis_tdata         (m_axis_tdata),
-    .m_axis_tlast         (m_axis_tlast),
-    .free_q               (free_q),
-    .bank_empty           (bank_empty),
-    .bank_level           (bank_level),
-    .snap_push            (snap_push)
+    .m_axis_tvalid           (m_axis_tvalid),
+    .m_axis_tready           (m_axis_tready),
+    .m_axis_tdata            (m_axis_tdata),
+    .m_axis_tlast            (m_axis_tlast),
+    .free_q                  (free_q),
+    .bank_empty              (bank_empty),
+    .bank_level              (bank_level),
+    .snap_push               (snap_push)
 );
