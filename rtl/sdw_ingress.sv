@@ -104,6 +104,9 @@ module sdw_ingress
   logic         ready_next;
   logic         input_head_load;
   logic         input_skid_load;
+  logic         choose_input;
+  logic         release_next;
+  logic         release_q;
 
   assign beat_in               = capture(in_beat_t'(s_axis_tdata));
   assign accept                = s_axis_tvalid && ready_q;
@@ -112,16 +115,19 @@ module sdw_ingress
   assign input_count_after_pop = input_count_q - input_count_t'(input_pop);
   assign input_count_next      = input_count_after_pop + input_count_t'(accept);
 
-  // Ready is raised only when a beat taken next cycle can leave the queue
-  // within two cycles. Before an odd cycle the queue must be empty. Before an
-  // even cycle one beat may wait, because it leaves in that cycle. Room is
-  // sampled one cycle early, and a beat that loses its start to a late drop
-  // in room waits in the skid entry.
+  // Ready is raised only when a beat taken next cycle can start within two
+  // cycles. Before an odd cycle the queue must be empty and the slot must not
+  // be kept for a held beat. Before an even cycle one beat may wait, but only
+  // the beat chosen in this cycle, because a beat that lost its choice to a
+  // block would start ahead of the new one two cycles late. Room is sampled
+  // one cycle early, and a beat that loses its start to a late drop in room
+  // or a late block waits in the skid entry.
   always_comb begin
     if (phase_q) begin
-      ready_next = (input_count_next <= input_count_t'(1));
+      ready_next = !release_next && ((input_count_next == '0) ||
+                                     ((input_count_next == input_count_t'(1)) && choose_input));
     end else begin
-      ready_next = (input_count_next == '0);
+      ready_next = (input_count_next == '0) && !release_q;
     end
     ready_next = ready_next && ordtab_ingress_init_done && egress_ingress_room && !clear_wait;
   end
@@ -174,8 +180,15 @@ module sdw_ingress
   logic       [HoldIndexW-1:0] start_index_q;
   held_beat_t                  start_beat_q;
 
+  // A block of every book holds a start slot, not a book, so the head then
+  // stays in the queue and starts first once the slot has passed
+  logic                        slot_block;
+  logic       [  NumBooks-1:0] book_block;
+
+  assign slot_block = &sched_ingress_block;
+  assign book_block = slot_block ? '0 : sched_ingress_block;
   assign input_head_bound = (input_count_q != '0) &&
-      (sched_ingress_block[input_head_q.book] || hold_book_held[input_head_q.book]);
+      (book_block[input_head_q.book] || hold_book_held[input_head_q.book]);
   assign input_move = input_head_bound && !hold_full && !start_from_input;
   assign hold_push = input_move;
 
@@ -204,8 +217,7 @@ module sdw_ingress
   // The next beat to start is chosen in the odd cycle before its start and
   // registered, so the choice stays out of the decode path. It is a copy, and
   // the beat leaves the hold buffer or the input queue only when it starts.
-  // The oldest startable held beat goes before the input queue, whose
-  // candidate is the beat at its head after this cycle.
+  // The input candidate is the beat at the queue head after this cycle.
   held_beat_t input_pick_beat;
   logic       input_pick_valid;
   logic       head_startable;
@@ -235,6 +247,25 @@ module sdw_ingress
     end
   end
 
+  // Held or input first
+  // An accepted beat must start within two cycles, so the input candidate
+  // goes first. A startable held beat then keeps the next slot, and ready
+  // stays low for the two cycles before it so that no beat is accepted for
+  // that slot. The held beat also goes first when the input has no candidate.
+  logic choose_hold;
+
+  assign choose_hold  = hold_pick_valid && (release_q || !input_pick_valid);
+  assign choose_input = input_pick_valid && !choose_hold;
+  assign release_next = choose_input && hold_pick_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q <= 1'b0;
+    end else if (phase_q) begin
+      release_q <= release_next;
+    end
+  end
+
   assign pick_load = phase_q || start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,15 +274,15 @@ module sdw_ingress
       start_from_hold_q <= 1'b0;
       start_index_q     <= '0;
     end else if (pick_load) begin
-      start_valid_q     <= phase_q && (hold_pick_valid || input_pick_valid);
-      start_from_hold_q <= hold_pick_valid;
+      start_valid_q     <= phase_q && (choose_hold || choose_input);
+      start_from_hold_q <= choose_hold;
       start_index_q     <= hold_pick_index;
     end
   end
 
   always_ff @(posedge clk) begin
     if (phase_q) begin
-      start_beat_q <= hold_pick_valid ? held_beat_t'(hold_pick_data) : input_pick_beat;
+      start_beat_q <= choose_hold ? held_beat_t'(hold_pick_data) : input_pick_beat;
     end
   end
 

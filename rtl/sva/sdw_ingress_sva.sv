@@ -31,6 +31,7 @@ module sdw_ingress_sva
     input logic        [   NumBooks-1:0] sched_ingress_block,
     input logic                          ingress_regs_clear_wait,
     input logic        [HoldEntries-1:0] hold_valid,
+    input logic        [   NumBooks-1:0] hold_book_held,
     input logic                          hold_push,
     input logic                          hold_pop
 );
@@ -194,11 +195,15 @@ module sdw_ingress_sva
   // ---------------------------------------------------------------------------
   // Start deadline
   // ---------------------------------------------------------------------------
-  // Each beat of the input queue carries its age and whether a start was
-  // refused for lack of room or initialization, held by a waiting clear, or
-  // passed to a held beat or a blocked book. An unexcused beat must leave the
-  // queue within two cycles of its acceptance.
+  // Each beat of the input queue carries its book, its age and an excuse. A
+  // beat is excused when its own book is blocked or held in an odd cycle, in
+  // which the start is chosen, or when a start of an input beat is refused in
+  // its even cycle, which delays every queued beat and a beat accepted in that
+  // cycle. A beat without an excuse must leave the queue within two cycles of
+  // its acceptance, and a beat leaves it other than by starting only to enter
+  // the hold buffer.
   typedef struct packed {
+    book_t      book;
     logic [2:0] age;
     logic       excused;
   } wait_t;
@@ -207,11 +212,14 @@ module sdw_ingress_sva
   logic  [             1:0] count_q;
   logic                     accept;
   logic                     refused;
+  logic  [    NumBooks-1:0] book_refused;
 
   assign accept = s_axis_tvalid && s_axis_tready;
-  assign refused = ((count_q != '0) && !phase_q &&
-                    !(egress_ingress_room && ordtab_ingress_init_done && !ingress_regs_clear_wait))
-      || (sched_ingress_block != '0) || (hold_valid != '0);
+  assign refused = !phase_q && (
+      ((count_q != '0) && !(egress_ingress_room && ordtab_ingress_init_done &&
+                            !ingress_regs_clear_wait)) ||
+      (start_valid_q && !start_from_hold_q && !ingress_egress_start));
+  assign book_refused = phase_q ? (sched_ingress_block | hold_book_held) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -229,7 +237,8 @@ module sdw_ingress_sva
         if (wait_next[entry].age != '1) begin
           wait_next[entry].age = wait_next[entry].age + 3'd1;
         end
-        wait_next[entry].excused = wait_next[entry].excused || refused;
+        wait_next[entry].excused = wait_next[entry].excused || refused ||
+            book_refused[wait_next[entry].book];
       end
 
       // Start or move takes the head
@@ -241,8 +250,9 @@ module sdw_ingress_sva
 
       // Accept joins the tail
       if (accept && (count_next < 2'(InputEntries))) begin
+        wait_next[count_next[0]].book    = accept_book;
         wait_next[count_next[0]].age     = 3'd1;
-        wait_next[count_next[0]].excused = refused;
+        wait_next[count_next[0]].excused = refused || book_refused[accept_book];
         count_next                       = count_next + 2'd1;
       end
 
@@ -254,8 +264,16 @@ module sdw_ingress_sva
   a_count_match :
   assert property (count_q == input_count_q);
 
-  a_deadline :
-  assert property (input_pop |-> wait_q[0].excused || (wait_q[0].age <= 3'(StartDeadline)));
+  for (genvar entry = 0; entry < InputEntries; entry++) begin : g_deadline
+    a_deadline :
+    assert property ((count_q > 2'(entry)) |->
+        wait_q[entry].excused || (wait_q[entry].age <= 3'(StartDeadline)));
+  end
+
+  // A block of every book holds a slot, so it moves no beat
+  a_move_held :
+  assert property (hold_push |-> hold_book_held[wait_q[0].book] ||
+      (sched_ingress_block[wait_q[0].book] && !(&sched_ingress_block)));
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -284,6 +302,7 @@ bind sdw_ingress sdw_ingress_sva #(
     .sched_ingress_block       (sched_ingress_block),
     .ingress_regs_clear_wait   (ingress_regs_clear_wait),
     .hold_valid                (u_hold.valid_q),
+    .hold_book_held            (hold_book_held),
     .hold_push                 (hold_push),
     .hold_pop                  (hold_pop)
 );

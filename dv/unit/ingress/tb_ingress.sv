@@ -61,11 +61,13 @@ module tb_ingress;
   // Accepted beats wait in arrival order until they start. A start must take
   // the oldest waiting beat of its book, its book must not be blocked, and
   // every older waiting beat of another book must have been blocked in the
-  // choosing or the starting cycle. The book checks of the specification run
-  // here in start order.
+  // choosing or the starting cycle, or be held. A beat is held once its own
+  // book has been blocked while it waited, or when an older beat of its book
+  // is held. The book checks of the specification run here in start order.
   typedef struct {
     in_beat_t beat;
     longint   accepted;
+    logic     held;
   } waiting_t;
 
   waiting_t                waiting       [       $];
@@ -78,6 +80,10 @@ module tb_ingress;
   int                      starts;
   logic                    accepted;
   logic                    wait_exact;
+  logic                    deadline_on;
+  logic    [NumBooks-1:0]  deadline_books;
+  longint                  slot_blocks   [$];
+  int                      late_starts;
   int                      passed;
   int                      failed;
   longint                  cycle;
@@ -248,7 +254,7 @@ module tb_ingress;
           other = beat_book(waiting[i].beat);
           if (!seen[other]) begin
             seen[other] = 1'b1;
-            check(sched_block[other] || block_before[other], $sformatf(
+            check(sched_block[other] || block_before[other] || waiting[i].held, $sformatf(
                   "book %0d started ahead of an older startable beat of book %0d",
                   event_s0.book,
                   other
@@ -260,6 +266,20 @@ module tb_ingress;
           check(!clear_block[beat_book(beat)], "blocked clear started");
           cleared[beat_book(beat)] = 1'b1;
         end
+        if (deadline_on && deadline_books[beat_book(beat)]) begin
+          logic excused = 1'b0;
+          foreach (slot_blocks[i]) begin
+            if ((waiting[found].accepted <= slot_blocks[i]) && (slot_blocks[i] < cycle)) begin
+              excused = 1'b1;
+            end
+          end
+          if (!excused && (cycle - waiting[found].accepted > 2)) begin
+            late_starts++;
+            fail($sformatf("book %0d seq %0d accepted in cycle %0d started %0d cycles later",
+                           beat_book(beat), beat.seq_num, waiting[found].accepted,
+                           cycle - waiting[found].accepted));
+          end
+        end
         model_start(beat);
         waiting.delete(found);
       end
@@ -268,8 +288,20 @@ module tb_ingress;
 
     check(regs_stale == stale_shadow, "stale flags");
 
+    // Held marks
+    seen = '0;
+    foreach (waiting[i]) begin
+      book_t book = beat_book(waiting[i].beat);
+      if ((sched_block[book] && (sched_block != '1)) || seen[book]) waiting[i].held = 1'b1;
+      if (waiting[i].held) seen[book] = 1'b1;
+    end
+    if ((sched_block == '1) && (block_before != '1)) slot_blocks.push_back(cycle);
+
     accepted = s_axis_tvalid && s_axis_tready;
-    if (accepted) waiting.push_back('{beat: in_beat_t'(s_axis_tdata), accepted: cycle});
+    if (accepted) begin
+      waiting.push_back('{beat: in_beat_t'(s_axis_tdata), accepted: cycle,
+                          held: seen[beat_book(in_beat_t'(s_axis_tdata))]});
+    end
     block_before = sched_block;
   endtask
 
@@ -445,6 +477,9 @@ module tb_ingress;
     start_parity  = 0;
     accepted      = 1'b0;
     wait_exact    = 1'b1;
+    deadline_on   = 1'b0;
+    deadline_books = '0;
+    late_starts   = 0;
     stale_shadow  = '0;
     model_reset();
     for (int b = 0; b < NumBooks; b++) next_seq[b] = 32'(1000 * b);
@@ -521,7 +556,8 @@ module tb_ingress;
     release_mask[3] = 1'b1;
     drain(100);
 
-    // A full hold stops the input behind the first beat that cannot be held
+    // A full hold stops the input at the first beat that cannot be held. A
+    // second beat behind it could not start within two cycles.
     block_mask[6] = 1'b1;
     offer_gap = 0;
     for (int i = 0; i < 12; i++) pending.push_back(make_beat(1, 6));
@@ -535,24 +571,86 @@ module tb_ingress;
     end
     check(low_cycles >= 40, "tready high with the hold full");
     check(other_starts == 0, "start while every waiting beat is blocked or stuck behind one");
-    check(waiting.size() == HoldEntries + 2, $sformatf(
-          "%0d beats taken with the hold full, expected %0d", waiting.size(), HoldEntries + 2));
+    check(waiting.size() == HoldEntries + 1, $sformatf(
+          "%0d beats taken with the hold full, expected %0d", waiting.size(), HoldEntries + 1));
     release_mask[6] = 1'b1;
     drain(200);
 
-    // Held beats of an unblocked book start before the input queue
+    // Held beats of an unblocked book take slots that no accepted beat needs,
+    // while beats of another book still start within two cycles
     block_mask[8] = 1'b1;
     offer_gap = 0;
     for (int i = 0; i < 4; i++) pending.push_back(make_beat(1, 8));
     run(12);
     check(waiting.size() == 4, "blocked beats not held");
     for (int i = 0; i < 6; i++) pending.push_back(make_beat(1, 9));
+    deadline_books = 16'h0200;
+    deadline_on = 1'b1;
     release_mask[8] = 1'b1;
-    run(1);
-    for (int i = 0; i < 10 && waiting.size() != 0; i++) begin
+    drain(100);
+    deadline_on = 1'b0;
+
+    // Back to back pairs of a delete and an undefined type of book 0, and
+    // after the tenth pair three adds of book 0 and one add of book 2. Book 0
+    // is held back and released in turns. When it may start again, every
+    // beat of book 2 still starts within two cycles of its acceptance.
+    offer_gap = 0;
+    late_starts = 0;
+    low_cycles = 0;
+    other_starts = 0;
+    deadline_books = 16'h0004;
+    deadline_on = 1'b1;
+    pending.push_back(make_beat(1, 2));
+    drain(20);
+    for (int pair = 0; pair < 40; pair++) begin
+      pending.push_back(make_beat(3, 0));
+      pending.push_back(make_beat(6, 0));
+      if (pair >= 10) begin
+        for (int i = 0; i < 3; i++) pending.push_back(make_beat(1, 0));
+        pending.push_back(make_beat(1, 2));
+      end
+    end
+    for (int i = 0; i < 30; i++) begin
+      if (i == 4) block_mask[0] = 1'b1;
       step();
     end
+    for (int round = 0; round < 40; round++) begin
+      for (int i = 0; i < 14; i++) begin
+        if (i == 0) release_mask[0] = 1'b1;
+        if (i == 9) block_mask[0] = 1'b1;
+        step();
+        if (s_axis_tvalid && !s_axis_tready) low_cycles++;
+        if (start && (event_s0.book == 4'd2)) other_starts++;
+      end
+    end
+    release_mask[0] = 1'b1;
+    drain(600);
+    deadline_on = 1'b0;
+    check(other_starts > 0, "no beat of book 2 started while book 0 was released");
+    check(late_starts == 0, $sformatf("%0d beats of book 2 started late", late_starts));
+    $display("ingress: release case, %0d starts of book 2, %0d cycles with tready low",
+             other_starts, low_cycles);
+
+    // Every book blocked for two cycles, which holds one start slot, at both
+    // phases. A beat accepted after the block begins must start within two
+    // cycles, and only beats accepted before it can be late.
+    offer_gap = 0;
+    late_starts = 0;
+    deadline_books = '1;
+    deadline_on = 1'b1;
+    for (int round = 0; round < 40; round++) begin
+      for (int i = 0; i < 4; i++) pending.push_back(make_beat(1, 4 + (i % 3)));
+      repeat (2 + (round % 2)) step();
+      block_mask = '1;
+      step();
+      step();
+      release_mask = '1;
+      repeat (6) step();
+    end
     drain(100);
+    deadline_on = 1'b0;
+    check(late_starts == 0, $sformatf("%0d beats late around a held slot", late_starts));
+    check(slot_blocks.size() >= 40, "held slots not seen");
 
     // A clear of a blocked book waits in the hold and applies in order
     offer_gap = 1;
