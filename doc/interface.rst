@@ -102,14 +102,15 @@ Flow Control
 ------------
 
 The block starts at most one event every 2 cycles, on cycles of even phase of
-an internal free-running phase bit. A beat accepted in cycle *a* starts in
-cycle *a* + 1 or *a* + 2. ``s_axis_tready`` is driven from a flop and is low
-only in a cycle in which a new beat could not start within two cycles. This
-includes the cycle after a beat accepted in an even cycle, so a source that
-sends at most one beat every 2 cycles is never held off, whatever its phase.
-A faster burst sees ``s_axis_tready`` low until the waiting beat has
-started. ``s_axis_tready`` is low while ``rst_n`` is low and during
-post-reset initialization (section 9).
+an internal free-running phase bit. The beat to start in an even cycle is
+chosen in the odd cycle before it. A beat accepted in cycle *a* starts in
+cycle *a* + 1 or *a* + 2 unless one of the delays in the last table of this
+section applies to it. ``s_axis_tready`` is driven from a flop and is high in
+a cycle only when a beat accepted in that cycle can start within two cycles.
+A source that sends at most one beat every 2 cycles is therefore not held off
+by this rule, whatever its phase, and a faster burst sees ``s_axis_tready``
+low until the waiting beat has started. ``s_axis_tready`` is low while
+``rst_n`` is low and during post-reset initialization (section 9).
 
 An event is started only when the output queue can take its whole record, so
 output backpressure reaches the input as ``s_axis_tready`` low. No event is
@@ -128,12 +129,35 @@ unfinished refill and more levels than its ladder holds. A held-back book's
 beats wait in a hold buffer of 8 beats shared by all books, and events of
 other books keep starting. Once a beat of a book waits there, every later beat
 of that book waits behind it, so the events of each book start in the order of
-their beats. The oldest held beat of a book that may start again is started ahead of
-the input. The sequence check, stale flag, epoch and clear wait are applied to
-a held beat when it starts. A beat at the head of the input that can neither
-start nor enter the full hold buffer stops the input, and ``s_axis_tready``
-falls by the rule above. While no beat is held and no book is held back, the
-rule above applies unchanged.
+their beats. A beat accepted for another book keeps its start slot. The
+oldest held beat of a book that may start again takes the next start slot
+that no accepted beat needs. When accepted beats fill every slot,
+``s_axis_tready`` is low for the two cycles before the next slot, which then
+goes to the held beat, so startable held beats take at least every second
+slot. The sequence check, stale flag, epoch and clear wait are applied to a
+held beat when it starts. A beat at the head of the input that can neither
+start nor enter the full hold buffer stops the input.
+
+A start slot held for a refill (section 11.3) and a nearly full wait buffer
+block every book. Such a block holds start slots, not a book, so no beat
+enters the hold buffer because of it.
+
+The table below lists the only cases in which an accepted beat can start
+later than *a* + 2.
+
+==============================================  ==============================
+Case                                            Beats that can start later
+==============================================  ==============================
+In the odd cycle that chooses a start, the      That beat
+beat's book is held back, has beats in the
+hold buffer, or is blocked with every book
+In an even cycle with beats waiting, output     Every waiting beat and a beat
+room is short, initialization is not done or    accepted in that cycle
+a clear waits for the scrubber
+The chosen input beat's start is refused in     Every waiting beat and a beat
+its even cycle because its book was blocked     accepted in that cycle
+after the choice
+==============================================  ==============================
 
 Output Records
 ==============
@@ -570,16 +594,19 @@ Output Priority
 ---------------
 
 A walk record is one beat and enters the output queue only in a cycle in
-which no event record is queued, and never takes room that a started event
-holds. It normally waits until the queue holds at most one beat and room is
-left for an event start in the same cycle, so with ``m_axis_tready`` high it
-delays no event record. A walk record that has waited 16 cycles while
-``m_axis_tready`` was low in at least one of those cycles takes the next free
-beat instead, and until it is queued the room offered to the input keeps one
-beat back for it. Each forced record can delay later event records by one
-cycle. While ``m_axis_tready`` stays high no walk record is forced, so the
-walk then advances only in free output slots and takes as long as the traffic
-requires.
+which no event record is queued. An event start, the replay of a waiting
+event and a walk record can take output room in one cycle, and together they
+never take more than the free beats, so a walk record never takes room that
+a started or replayed event holds. A walk record normally waits until the
+queue holds at most one beat and room is left for a start and a replay in the
+same cycle, so with ``m_axis_tready`` high it delays no event record. A walk
+record that has waited 16 cycles while ``m_axis_tready`` was low in at least
+one of those cycles takes the next beat that the start and the replay of its
+cycle leave free instead. From the cycle after it is forced until it is
+queued, the room offered to the input and to replays keeps one beat back for
+it. Each forced record can delay later event records by one cycle. While
+``m_axis_tready`` stays high no walk record is forced, so the walk then
+advances only in free output slots and takes as long as the traffic requires.
 
 The walk holds no event at the input.
 

@@ -32,6 +32,30 @@ ovf_sched_result                S+5, S+6    Overflow level after the change
 sched_egress_done_s6            S+6 to S+9  Completed event for the record
 ==============================  ==========  ==================================
 
+Ingress
+=======
+
+Accepted beats wait in a two-entry input queue. In every odd cycle ingress
+chooses the beat that starts in the next cycle and registers it, and the
+start cycle checks the beat's book against the block again. The input
+candidate is the beat at the queue head after the odd cycle, and it goes
+ahead of the hold buffer because it must start within two cycles. When a
+held beat is startable too, a release flag is set. The flag keeps
+``s_axis_tready`` low in the next two cycles, and the held beat is chosen in
+the next odd cycle. A held beat is also chosen when the input has no
+candidate.
+
+The ready flop for an odd cycle requires an empty queue and no release flag.
+The ready flop for an even cycle also allows one waiting beat, but only when
+that beat was chosen in the cycle that computes the flop. A waiting beat
+whose choice was blocked would otherwise start in the new beat's slot and
+push it two cycles late.
+
+A head whose own book is blocked or has beats in the hold buffer moves to the
+hold buffer. When every book is blocked, by a held refill slot or a nearly
+full wait buffer, the head stays in the queue and starts first once the block
+falls, because such a block holds start slots rather than a book.
+
 Order Table
 ===========
 
@@ -513,3 +537,18 @@ u_move          sdw_sched_move          Slide engine
 u_search        sdw_sched_search        Find-next and level read port sharing
 u_anchor        sdw_sched_anchor        Anchor registers and guard-band bounds
 ==============  ======================  =========================================
+
+Egress
+======
+
+The output queue keeps a count of free beats. A start takes two beats, a
+replay of a waiting event takes two and a walk record takes one. A pushed
+event gives its two back, and a one-beat record and every beat sent give one
+back each. Starts and replays see registered room flags computed from the
+count after the takers of the cycle before. A start needs two beats and a
+replay four, because a start can share its cycle, and each needs one more
+while a walk record is urgent. A walk record that turns urgent in a cycle is
+not yet counted by those flags, so a forced push compares the count with the
+beats that the start and the replay of the same cycle take. The egress checker
+asserts that the count stays within the 32-beat queue and that free beats,
+beats held by started events and queued beats always add up to 32.
