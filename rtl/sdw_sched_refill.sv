@@ -154,8 +154,10 @@ module sdw_sched_refill
   // ---------------------------------------------------------------------------
   // The commit of a pass depends on a wrap flag that leaves the level store
   // late in the cycle, so contexts take every pass at once and the commit is
-  // registered. A pass that did not commit kills the contexts of its side in
-  // the next cycle and holds back their append.
+  // registered. A pass that did not commit but carried a level change kills
+  // the contexts of its side in the next cycle and holds back their append.
+  // A pass without a change touched no context, and its side may come from
+  // the beat's unused side bit, so it kills nothing.
   assign live_pass = '{
           valid: sched_refill_event_valid_s3,
           side: sched_refill_event_side_s3,
@@ -183,7 +185,8 @@ module sdw_sched_refill
     last_pass_q.valid = last_seen_q.valid && last_commit_q;
   end
 
-  assign dropped = !sched_refill_phase_odd && last_seen_q.valid && !last_commit_q;
+  assign dropped = !sched_refill_phase_odd && last_seen_q.valid && !last_commit_q &&
+                   (last_seen_q.change0.valid || last_seen_q.change1.valid);
 
   // ---------------------------------------------------------------------------
   // Find response
