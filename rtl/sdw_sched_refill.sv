@@ -837,6 +837,29 @@ module sdw_sched_refill
     end
   end
 
+  // Anchor switch
+  // A switch clears the contexts that wait on the overflow store or end on an
+  // overflow level, and in the same cycle every context chained behind one of
+  // them. A context left behind a cleared one would count as a second head of
+  // its side until its own kill in the next cycle.
+  logic [NumContexts-1:0] switch_hit;
+  logic [NumContexts-1:0] switch_clear;
+  logic [NumContexts-1:0] switch_behind;
+
+  always_comb begin
+    for (int i = 0; i < NumContexts; i++) begin
+      switch_hit[i] = sched_refill_switch_valid && (ctx_side[i] == sched_refill_switch_side);
+    end
+    switch_clear = switch_hit & (ctx_ovf_wait | ctx_ovf_tail);
+    for (int depth = 1; depth < MaxPerSide; depth++) begin
+      switch_behind = '0;
+      for (int i = 0; i < NumContexts; i++) begin
+        switch_behind[i] = switch_hit[i] && pred_alive[i] && switch_clear[ctx_pred[i]];
+      end
+      switch_clear = switch_clear | switch_behind;
+    end
+  end
+
   for (genvar i = 0; i < NumContexts; i++) begin : g_ctx
     logic partner_of_issue;
 
@@ -890,7 +913,7 @@ module sdw_sched_refill
         .refill_ctx_read_qty(deep_refill_read_qty_r1),
         .refill_ctx_read_count(deep_refill_read_count_r1),
         .refill_ctx_kill(ctx_kill[i]),
-        .refill_ctx_switch(sched_refill_switch_valid && (ctx_side[i] == sched_refill_switch_side)),
+        .refill_ctx_switch_clear(switch_clear[i]),
         .refill_ctx_pred_alive(pred_alive[i]),
         .refill_ctx_append(ctx_append[i]),
         .refill_ctx_append_taken(append_taken),

@@ -63,7 +63,7 @@ module sdw_sched_refill_ctx
 
     // Retire
     input logic       refill_ctx_kill,
-    input logic       refill_ctx_switch,
+    input logic       refill_ctx_switch_clear,
     input logic       refill_ctx_pred_alive,
     input logic       refill_ctx_append,
     input logic [1:0] refill_ctx_append_taken,
@@ -799,7 +799,7 @@ module sdw_sched_refill_ctx
   key_t cap_set_key;
 
   assign active_clear = refill_ctx_kill || (form && form_empty) ||
-                        (refill_ctx_switch && (ovf_wait_q || ovf_tail_q)) ||
+                        refill_ctx_switch_clear ||
                         (refill_ctx_append && (!refill_ctx_append_accepted || !append_left));
 
   always_ff @(posedge clk or negedge rst_n) begin
