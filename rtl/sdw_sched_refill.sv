@@ -122,6 +122,7 @@ module sdw_sched_refill
   key_t       [NumContexts-1:0]           ctx_last_key;
   logic       [NumContexts-1:0]           ctx_cap_valid;
   logic       [NumContexts-1:0][     2:0] ctx_entries;
+  logic       [NumContexts-1:0][     2:0] ctx_covered;
   logic       [NumContexts-1:0][     1:0] ctx_ready;
   logic       [NumContexts-1:0][     1:0] ctx_known;
   level_t     [NumContexts-1:0]           ctx_level0;
@@ -263,24 +264,62 @@ module sdw_sched_refill
   logic       [       CtxW-1:0]                 read_pick_ctx;
   logic                                         read_pick_bank;
 
-  // Heads read first, so the next append is never stuck behind a refill
-  // fetched ahead
+  // Reads on demand
+  // A context of a short side reads a level while the side lacks more levels
+  // than the context and its predecessor hold or have asked for, and reads up
+  // to two levels further ahead in cycles that no such read wants. A full side
+  // reads nothing, because its reads would take store cycles that a stream of
+  // removals on one bank needs, and they are lost when its context is evicted.
+  localparam int unsigned NeedW = LadderCountW + 1;
+  localparam int unsigned ReadAhead = 2;
+
+  logic [NumContexts-1:0] read_needed;
+  logic [NumContexts-1:0] read_ahead;
+  logic                   read_found_needed;
+
   always_comb begin
-    read_found      = 1'b0;
-    read_ctx        = '0;
-    bank_read_found = '0;
-    bank_read_ctx   = '0;
-    for (int pass = 1; pass >= 0; pass--) begin
-      for (int i = NumContexts - 1; i >= 0; i--) begin
-        if ((pass == 0) ? !pred_alive[i] : 1'b1) begin
+    for (int i = 0; i < NumContexts; i++) begin
+      logic [NeedW-1:0] room;
+      logic [NeedW-1:0] held;
+      room = NeedW'(LadderDepth) - NeedW'(ladder_refill_status[ctx_side[i]].count);
+      held = NeedW'(ctx_covered[i]);
+      if (pred_alive[i]) begin
+        held = held + (pred_alive[ctx_pred[i]] ? NeedW'(LadderDepth) :
+                                                 NeedW'(ctx_entries[ctx_pred[i]]));
+      end
+      // A head always reads its first level, which its append waits for
+      read_needed[i] = (room != '0) &&
+                       ((held < room) || (!pred_alive[i] && !ctx_ready[i][0]));
+      read_ahead[i] = (room != '0) && (held < room + NeedW'(ReadAhead));
+    end
+  end
+
+  // Needed reads go first and heads first among them, so the next append is
+  // never stuck behind a refill fetched ahead. Contexts of one rank take
+  // turns, so that low contexts cannot starve a short side.
+  logic [CtxW-1:0] read_turn_q;
+
+  always_comb begin
+    read_found        = 1'b0;
+    read_found_needed = 1'b0;
+    read_ctx          = '0;
+    bank_read_found   = '0;
+    bank_read_ctx     = '0;
+    for (int pass = 3; pass >= 0; pass--) begin
+      for (int k = NumContexts - 1; k >= 0; k--) begin
+        logic [CtxW-1:0] i;
+        i = CtxW'(k) + read_turn_q;
+        if (((pass >= 2) ? read_ahead[i] : read_needed[i]) &&
+            ((pass % 2 == 0) ? !pred_alive[i] : 1'b1)) begin
           if (ctx_unread_valid[i]) begin
-            read_found = 1'b1;
-            read_ctx   = CtxW'(i);
+            read_found        = 1'b1;
+            read_found_needed = read_found_needed || (pass < 2);
+            read_ctx          = i;
           end
           for (int bank = 0; bank < LevelBanks; bank++) begin
             if (ctx_bank_unread_valid[i][bank]) begin
               bank_read_found[bank] = 1'b1;
-              bank_read_ctx[bank]   = CtxW'(i);
+              bank_read_ctx[bank]   = i;
             end
           end
         end
@@ -295,17 +334,29 @@ module sdw_sched_refill
   assign read_pick_bank = use_other ? !first_bank : first_bank;
   assign read_pick_ctx = use_other ? bank_read_ctx[!first_bank] : read_ctx;
 
-  assign refill_deep_read_valid = read_found;
+  // A read ahead is asked for only when its bank is free, so it never
+  // raises a hold or counts toward the wait bound
+  assign refill_deep_read_valid = read_found &&
+                                  (read_found_needed || use_other ||
+                                   !deep_refill_read_bank_busy[first_bank]);
   assign refill_deep_read_side = ctx_side[read_pick_ctx];
   assign refill_deep_read_key = ctx_bank_unread_key[read_pick_ctx][read_pick_bank];
   // An even-cycle read takes the write of its own cycle and an odd-cycle read
   // does not, so the value always stands between two whole events.
   assign refill_deep_read_forward = !sched_refill_phase_odd;
-  assign read_issue = read_found && deep_refill_read_grant;
+  assign read_issue = refill_deep_read_valid && deep_refill_read_grant;
 
   always_ff @(posedge clk) begin
     if (read_issue) begin
       read_ctx_q <= read_pick_ctx;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_turn_q <= '0;
+    end else if (read_issue) begin
+      read_turn_q <= read_pick_ctx + 1'b1;
     end
   end
 
@@ -318,10 +369,13 @@ module sdw_sched_refill
   logic                   append_pending_q;
   logic [       CtxW-1:0] append_ctx_q;
 
+  // Contexts take turns, as for reads
+  logic [CtxW-1:0] append_turn_q;
+
   always_comb begin
     append_found = 1'b0;
     append_ctx   = '0;
-    for (int i = NumContexts - 1; i >= 0; i--) begin
+    for (int i = 0; i < NumContexts; i++) begin
       // A refill that is ready waits for room, so it can follow a delete at once.
       // Its first level is enough, because a second level still being read
       // would hold the append back by a whole frame.
@@ -330,10 +384,27 @@ module sdw_sched_refill
                  ctx_ready[i][0] &&
                  ((ladder_refill_status[ctx_side[i]].count < ladder_count_t'(LadderDepth)) ||
                   (ctx_entries[i] == '0));
-      if (ready[i]) begin
-        append_found = 1'b1;
-        append_ctx   = CtxW'(i);
+    end
+    // A side whose reserve is empty goes first
+    for (int pass = 1; pass >= 0; pass--) begin
+      for (int k = NumContexts - 1; k >= 0; k--) begin
+        logic [CtxW-1:0] i;
+        i = CtxW'(k) + append_turn_q;
+        if (ready[i] && ((pass == 1) ||
+                         (ladder_refill_status[ctx_side[i]].count <
+                          ladder_count_t'(LadderDepth - 1)))) begin
+          append_found = 1'b1;
+          append_ctx   = i;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      append_turn_q <= '0;
+    end else if (refill_sched_sel_valid) begin
+      append_turn_q <= append_ctx + 1'b1;
     end
   end
 
@@ -769,7 +840,7 @@ module sdw_sched_refill
   logic [          1:0] hold_q;
   logic                 hold_raise;
 
-  assign read_refused = read_found && !deep_refill_read_grant;
+  assign read_refused = refill_deep_read_valid && !deep_refill_read_grant;
   assign ovf_refused  = refill_ovf_find_valid && !sched_refill_ovf_grant &&
                         (ovf_age_q == OvfAgeW'(OvfPatience));
 
@@ -805,7 +876,7 @@ module sdw_sched_refill
   // The next append of a side down to its visible levels, and a read past its
   // patience, go ahead of the move engine, which reads in every cycle it is
   // granted during a spill
-  assign refill_deep_read_urgent = read_found &&
+  assign refill_deep_read_urgent = refill_deep_read_valid &&
       ((!pred_alive[read_pick_ctx] &&
         (ladder_refill_status[ctx_side[read_pick_ctx]].count < ladder_count_t'(LadderDepth - 1))) ||
        (read_wait_q == ReadWaitW'(ReadPatience)));
@@ -935,6 +1006,7 @@ module sdw_sched_refill
         .ctx_refill_last_key(ctx_last_key[i]),
         .ctx_refill_cap_valid(ctx_cap_valid[i]),
         .ctx_refill_entries(ctx_entries[i]),
+        .ctx_refill_covered(ctx_covered[i]),
         .ctx_refill_ready(ctx_ready[i]),
         .ctx_refill_known(ctx_known[i]),
         .ctx_refill_level0(ctx_level0[i]),

@@ -87,6 +87,7 @@ module sdw_sched_refill_ctx
     output key_t                        ctx_refill_last_key,
     output logic                        ctx_refill_cap_valid,
     output logic       [           2:0] ctx_refill_entries,
+    output logic       [           2:0] ctx_refill_covered,
     output logic       [           1:0] ctx_refill_ready,
     output logic       [           1:0] ctx_refill_known,
     output level_t                      ctx_refill_level0,
@@ -988,6 +989,11 @@ module sdw_sched_refill_ctx
     ctx_refill_bound_valid = bound_valid_q;
     ctx_refill_bound_hit = bound_hit_q;
     ctx_refill_entries = slot_total;
+    ctx_refill_covered = '0;
+    for (int s = 0; s < Entries; s++) begin
+      ctx_refill_covered = ctx_refill_covered +
+                           3'(slot_valid_q[s] && (slot_known_q[s] || slot_issued_q[s]));
+    end
     ctx_refill_ready[0]          = (slot_first == '0) ||
                                    ((slot_first & (slot_known_q | slot_issued_q)) != '0);
     ctx_refill_ready[1]          = (slot_second == '0) ||
