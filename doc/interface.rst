@@ -813,6 +813,13 @@ the occupancy bitmap after the horizon and appends up to two levels per
 search. Level 32 is refilled at once from the reserve, and the reserve within
 8 cycles.
 
+A refill reads a level's quantity and count from the level store only for a
+side that holds fewer than 34 levels, and at most two levels beyond those the
+side lacks. The keys found for a full side are held without their values, so
+a full side takes no read cycle of the level store. A dropped event that
+carries no level change, such as an undefined type, never delays a refill,
+whatever its side bit.
+
 A refill of the ladder reserve waits at most 15 consecutive cycles for a
 level store read or an overflow search. When events refuse it for 4 cycles in
 a row, the block starts no event in the next start slot, at most once every 9

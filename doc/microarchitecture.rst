@@ -101,12 +101,21 @@ thousand tile pins. A read forwards the two writes that it misses that way.
 
 An event reads at most one bank per cycle. The bank it leaves serves one read
 of a refill, a slide or a snapshot step in the same cycle. Each refill context
-offers its first unread level of each bank. The refill read goes to the first
-unread level of the head context unless an event reads that level's bank in
-the same cycle, and then to the best unread level of the other bank. A slide
-or snapshot read whose bank is taken waits. A second read port only for
-refills would have doubled the store, which is the largest array of the block,
-while the two banks take the same 1,024 macro tiles as one.
+offers its first unread level of each bank. A context reads only for a side
+that is short, and only while the side lacks more levels than the context and
+its predecessor already hold or have asked for. Up to two levels further ahead
+are read in cycles that no such read wants. A full side therefore reads
+nothing, and the keys found ahead for it wait unread until the side is short.
+Reading ahead for full sides spent the read cycles that a stream of removals on
+one bank needs, and those reads were lost whenever their context was evicted.
+The refill read goes to the first unread level of a needed head context unless
+an event reads that level's bank in the same cycle, and then to the best unread
+level of the other bank. Contexts of one rank take turns for reads and for
+appends, and a side whose reserve is empty appends first, because under a fixed
+order one short side waited hundreds of cycles for its reads. A slide or
+snapshot read whose bank is taken waits. A second read port only for refills
+would have doubled the store, which is the largest array of the block, while
+the two banks take the same 1,024 macro tiles as one.
 
 An event that takes a ladder level reads the store at most once, because the
 ladder supplies the old value of its ladder level. A modify that moves its
@@ -166,9 +175,11 @@ busy, or when all its levels emptied while more may exist.
 The commit of an event pass depends on the wrap flag of slot A, which leaves
 the level store late in the cycle. The contexts therefore take every pass
 that is not a clear at once, and the commit is registered. A pass that did not
-commit kills the contexts of its side in the next cycle and holds back that
-side's append in that cycle, so no level of a dropped event reaches the
-ladder.
+commit but carried a level change kills the contexts of its side in the next
+cycle and holds back that side's append in that cycle, so no level of a
+dropped event reaches the ladder. A dropped pass without a change touched no
+context and kills nothing. This matters for an undefined type, whose side
+comes from a side bit that only an add uses.
 
 A context whose window search comes back exhausted while its side has overflow
 levels continues with an overflow search (OvfFind) after its own search key,
@@ -197,18 +208,19 @@ overflow search of the side is issued in the same cycle from the second level.
 When no other context waits for the port, that search is requested in the same
 cycle as well, from the result alone, so one side can take two overflow levels
 every 2 cycles. The request is not derived from the issue logic, because that
-logic depends on the move engine's kill, which depends on the overflow port.
-It counts only when the issue takes the same side, and its result is dropped
-otherwise. A capped context of a
-side that holds overflow levels is not followed by a search. It drains first,
-and the next search then starts from the ladder's horizon. A context waiting
-for an overflow search, or ending on an overflow level, is cancelled when its
-side's anchor switches. A side starts no search in the cycle after the move
-engine ends, because the anchor register takes the engine's switch only then
-and a search against the old anchor would miss the levels that the slide has
-just restored. The append of an exhausted overflow search makes the horizon
-infinite, so the ladder always holds the best 34 levels of both stores once
-its refills have settled.
+logic depends on the move engine's kill, which depends on the overflow port. It
+counts only when the issue takes the same side, and its result is dropped
+otherwise. A capped context of a side that holds overflow levels is not
+followed by a search. It drains first, and the next search then starts from the
+ladder's horizon. A context waiting for an overflow search, or ending on an
+overflow level, is cancelled when its side's anchor switches, together with
+every context chained behind it in the same cycle. Otherwise the context behind
+would count as a second head of its side until its own kill one cycle later. A
+side starts no search in the cycle after the move engine ends, because the
+anchor register takes the engine's switch only then and a search against the
+old anchor would miss the levels that the slide has just restored. The append
+of an exhausted overflow search makes the horizon infinite, so the ladder
+always holds the best 34 levels of both stores once its refills have settled.
 
 Store Locations
 ===============
