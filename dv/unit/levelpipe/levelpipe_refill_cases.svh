@@ -164,6 +164,130 @@ task automatic test_ovf_pair(int book_a, int book_b, int side, int ovf_levels);
   check_not_stale(book_b, "ovf_pair");
 endtask
 
+// ---------------------------------------------------------------------------
+// Undefined types between deletes
+// ---------------------------------------------------------------------------
+// Deletes of the best level alternate with events of an undefined type whose
+// unused side bit names the drained side. Such an event carries no change,
+// so it must not stop the side's refills: every level taken is repaid within
+// 8 cycles.
+task automatic test_undefined_side(int book, int side, int levels, int deletes);
+  longint base;
+  int     bs;
+  bs   = 2 * book + side;
+  base = longint'($urandom_range(100000)) + 10000;
+  for (int i = 0; i < levels; i++) gen_add(book, side, base + longint'(i * 3), 1 + i % 4);
+  wait_settled(40);
+  watch_start(bs);
+  for (int i = 0; i < deletes; i++) begin
+    longint       key;
+    level_event_t e;
+    void'(best_key(bs, key));
+    wait_for_room();
+    note_ladder_take_at_pass(bs);
+    gen_delete(book, side, key, 0);
+    e               = blank_event(book, side, event_type_e'(3'd6));
+    e.ev.type_valid = 1'b0;
+    e.ev.drop       = 1'b1;
+    e.ev.error      = ErrType;
+    wait_for_room();
+    void'(queue_event(e));
+  end
+  wait_settled(40);
+  watch_report("undefined_side");
+  refill_case_report("undefined_side");
+  if (lag_over8 == 0 && lag_samples != 0) begin
+    passed++;
+  end else begin
+    failed++;
+    $display("ERROR cycle %0d undefined_side: %0d of %0d levels refilled later than 8 cycles",
+             cycle, lag_over8, lag_samples);
+  end
+  check_ladder(bs, "undefined_side");
+  check_not_stale(book, "undefined_side");
+endtask
+
+// ---------------------------------------------------------------------------
+// Modify rounds over every book in one bank
+// ---------------------------------------------------------------------------
+// Every book holds 120 single-order levels 2 keys apart, so every level of
+// every side lies in bank 0. Rounds over the 16 books at the full rate each
+// move one ladder order of the book to 2 keys past its deepest level, the
+// best order or, every third round, the one of the 10th level. Each side
+// must regain a level it loses within 8 cycles, and no start may be held.
+int     rounds_short_run [NumBookSides];
+int     rounds_short_max;
+int     rounds_count_min;
+longint rounds_held;
+bit     rounds_on;
+
+always @(posedge clk) begin
+  if (!rst_n || !rounds_on) begin
+    foreach (rounds_short_run[s]) rounds_short_run[s] = 0;
+  end else begin
+    if (sched_ingress_block != '0) rounds_held++;
+    for (int s = 0; s < NumBookSides; s++) begin
+      if (orders[s].num() >= LadderDepth) begin
+        int n;
+        n = int'(ladder_sched_status[s].count);
+        if (n < rounds_count_min) rounds_count_min = n;
+        if (n < LadderDepth) rounds_short_run[s]++;
+        else rounds_short_run[s] = 0;
+        if (rounds_short_run[s] > rounds_short_max) rounds_short_max = rounds_short_run[s];
+      end
+    end
+  end
+end
+
+task automatic test_bank_rounds(int rounds, int spacing);
+  longint deepest [NumBooks];
+  int     late_before;
+  for (int b = 0; b < NumBooks; b++) gen_clear(b);
+  wait_settled(20);
+  for (int b = 0; b < NumBooks; b++) begin
+    int     side;
+    longint base;
+    side = b % 2;
+    base = side ? 100000 : -99990;
+    for (int i = 0; i < 120; i++) gen_add(b, side, base + longint'(spacing * i), 1 + i % 4);
+    deepest[b] = base + longint'(spacing * 119);
+  end
+  wait_settled(40);
+  rounds_short_max = 0;
+  rounds_count_min = LadderDepth;
+  rounds_held      = 0;
+  late_before      = records_late;
+  rounds_on        = 1;
+  for (int r = 0; r < rounds; r++) begin
+    for (int b = 0; b < NumBooks; b++) begin
+      int     side;
+      int     bs;
+      longint key;
+      side = b % 2;
+      bs   = 2 * b + side;
+      void'(nth_key(bs, (r % 3 == 2) ? 9 : 0, key));
+      deepest[b] += spacing;
+      wait_for_room();
+      gen_modify(b, side, key, 0, deepest[b], orders[bs][key_index(key)][0]);
+    end
+  end
+  wait_settled(40);
+  rounds_on = 0;
+  $display("refill: bank_rounds spacing %0d, min ladder count %0d, longest short run %0d, held %0d cycles, late records %0d",
+           spacing, rounds_count_min, rounds_short_max, rounds_held, records_late - late_before);
+  if (rounds_short_max <= 8 && rounds_held == 0) begin
+    passed++;
+  end else begin
+    failed++;
+    $display("ERROR cycle %0d bank_rounds: a side stayed short %0d cycles, starts held %0d cycles",
+             cycle, rounds_short_max, rounds_held);
+  end
+  for (int s = 0; s < NumBookSides; s++) check_ladder(s, "bank_rounds");
+  for (int b = 0; b < NumBooks; b++) check_not_stale(b, "bank_rounds");
+  for (int b = 0; b < NumBooks; b++) gen_clear(b);
+  wait_settled(20);
+endtask
+
 task automatic refill_cases();
   for (int b = 12; b < 16; b++) gen_clear(b);
   wait_idle(20);
@@ -174,6 +298,9 @@ task automatic refill_cases();
   wait_idle(20);
   test_ovf_pair(12, 13, 0, 40);
   test_ovf_pair(14, 15, 1, 24);
+  for (int b = 12; b < 16; b++) gen_clear(b);
+  wait_idle(20);
+  test_undefined_side(12, 1, 120, 90);
   for (int s = 24; s < 32; s++) check_ladder(s, "refill_cases");
   $display("refill: capped-tail chains %0d, overlapping overflow searches %0d, urgent grants %0d, early overflow chains %0d",
            refill_capped_chains, refill_ovf_overlaps, refill_ovf_urgent_grants,

@@ -1155,6 +1155,8 @@ module tb_levelpipe;
     reset_all();
     test_drain(3, 1, 120, 7);
     test_random(30000, 16, 0);
+    test_bank_rounds(60, 3);
+    test_bank_rounds(60, 2);
 
     wait_idle(40);
     if (expected.size() != 0) begin
