@@ -43,7 +43,7 @@ for seed in $seeds; do
     failed=$((failed + 1))
     continue
   fi
-  grep -E '^ERROR' "$log" | head -n 6 | sed "s/^/seed $seed /" || true
+  grep -E '^(ERROR|KNOWN)' "$log" | head -n 6 | sed "s/^/seed $seed /" || true
   passed=$((passed + $(sed -E 's/^levelpipe: ([0-9]+) passed.*/\1/' <<<"$line")))
   failed=$((failed + $(sed -E 's/.* ([0-9]+) failed$/\1/' <<<"$line")))
 done

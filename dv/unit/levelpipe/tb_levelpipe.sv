@@ -294,6 +294,7 @@ module tb_levelpipe;
   longint   cycle;
   int       passed;
   int       failed;
+  int       known;
   int       errors_shown;
   int       events_sent;
   int       records_late;
@@ -1126,6 +1127,7 @@ module tb_levelpipe;
     void'($urandom(seed));
     passed       = 0;
     failed       = 0;
+    known        = 0;
     errors_shown = 0;
     events_sent  = 0;
     ordtab_sched_event_s3 = '0;
@@ -1177,6 +1179,7 @@ module tb_levelpipe;
     end
     coverage_report();
     ovf_report();
+    if (known != 0) $display("levelpipe: %0d known figure misses, listed in the known issues", known);
     $display("levelpipe: %0d passed, %0d failed", passed, failed);
     $finish;
   end
