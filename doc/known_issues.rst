@@ -20,37 +20,52 @@ reasoning or by a probe. Each line gives the reason. Figures come from
      - Item
      - Reason and status
    * - K1
-     - Events stopped by their own book's slide wait for free pass slots, and
-       the wait buffer then fills under full-rate traffic of other books.
-     - A stopped event replays only in an odd pass cycle that no started
-       event takes, or in the slot of a new event of its own book, which then
-       waits behind it. At one beat every 2 cycles from other books no such
-       slot exists, so a book's backlog drains one for one until the input
-       pauses or the full buffer stops the input. The replays in even ladder
-       cycles that refills leave are not built, because they need the level
-       store slots, the write port and the second overflow slot in both
-       phases. In ``uc3_limit_move`` (seed 21) 19,966 events were stopped
-       (at most 315 cycles), ``s_axis_tready`` was low for 15,161 cycles with
-       a beat offered, and 8,435 records of books that were not stopped came
-       later than 10 cycles (at most 35), because the input block holds beats
-       of every book in the skid buffer. ``uc3_walk`` (seed 22, 300,000
-       events) stopped 100,911 events (at most 1,037 cycles) and held the
-       input off for 20,073 cycles. Every record of both tests equals the
-       model. Slides of at most 4 levels whose trigger was not itself stopped
-       end within 18 cycles of the trigger's acceptance in
-       ``uc3_limit_move`` and within 20 in ``slide_dr5`` and
-       ``stop_spill_restore``. ``defer_better`` (seed 40) has
-       stopped events that waited up to 7,234 cycles, and ``errors`` (seed 4)
-       keeps book 9 stopped from event 9,932 on (5,711 events, up to 1,307
-       cycles).
+     - Events stopped by their own book's slide miss the 10-cycle latency
+       target, and the wait buffer fills under full-rate traffic of other
+       books.
+     - The requirements exempt only the event that slides, so the target for
+       these events is 10 cycles. A stopped event replays only in an odd pass
+       cycle that no started event takes, or in the slot of a new event of its
+       own book, which then waits behind it. At one beat every 2 cycles from
+       other books no such slot exists, so a book's backlog drains one for one
+       until the input pauses or the full buffer stops the input. The replays
+       in even ladder cycles that refills leave are not built, because they
+       need the level store slots, the write port and the second overflow slot
+       in both phases. Stopped events waited up to 312 cycles in
+       ``uc3_limit_move`` (seed 21, 19,966 events stopped), 1,124 in
+       ``uc3_walk`` (seed 22, 99,115 stopped), 1,368 in ``errors`` (seed 4),
+       598 in ``deep_refill`` (seed 29) and 7,234 in ``defer_better`` (seed
+       40). The testbench prints these figures and does not fail on them.
+       Because the input holds beats of every book while the buffer is full,
+       ``s_axis_tready`` was low with a beat offered for 16,340 cycles in
+       ``uc3_limit_move`` and 20,034 in ``uc3_walk``, and records of books
+       that were not stopped came up to 28 and 92 cycles after acceptance.
+       Every record of both tests equals the model. Slides of at most 4 levels
+       whose trigger was not itself stopped end within 18 cycles of the
+       trigger's acceptance in ``uc3_limit_move`` and within 20 in
+       ``slide_dr5`` and ``stop_spill_restore``. In ``uc3_walk`` 8 of 5,067
+       such slides took over 24 cycles, the longest 98.
    * - K2
-     - Refills from the overflow store miss the 8-cycle figure.
-     - A refill from the overflow store is a find-first-after-key of the side.
-       In the ``levelpipe`` unit test the cases ovf_tail without slides reach
-       14 cycles (5 of 13 over 8) and ovf_pair reaches 188 cycles, where the
-       refills wait for slides of their side. The cause of the 14 cycles is
-       not traced. ``deep_refill`` fails on this (up to 11 cycles before it
-       stops on held-off input). This is the third attempt at the figure.
+     - Refills from the overflow store miss the 8-cycle figure, and a book
+       whose refills wait is held back.
+     - A refill from the overflow store is a find-first-after-key of the side,
+       and a sliding side's refill waits whenever its search reaches a moving
+       word or the overflow store. In ``deep_refill`` (seed 29) 65 of 406
+       deletes and executes left level 32 missing, for up to 457 cycles,
+       records of books that were not stopped came up to 25 cycles after
+       acceptance, and ``s_axis_tready`` was low for 357 cycles with a beat
+       offered. Books 1 and 4 each slid 40 times, 39 of them while the book
+       was stopped, so book 4's bid level 32 stayed missing through the run of
+       slides. The late records with no slide pending and the held-off cycles
+       were not traced. The random phase of ``key_extremes`` (seed 54) drives
+       one book with levels near both ends of the price range, so most of them
+       lie in the overflow store. Its records came up to 111 cycles after
+       acceptance with no slide pending and the input was held off for 2,731
+       cycles, which was not traced either and matches a book held back while
+       its refills search the overflow store. ``stop_sweep`` (seed 50) refills
+       after a full execute in 13 cycles, and the ``levelpipe`` unit test
+       measures up to 14 cycles in its ovf_tail cases. This is the third
+       attempt at the figure.
    * - K3
      - A snapshot walk has no time limit.
      - The walk holds no book. It reads in cycles that events, refills and
@@ -61,24 +76,21 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        average and at most 2,501, and with ``m_axis_tready`` high no event
        record was delayed.
    * - K4
-     - ``make synth`` of the whole block has not completed, so no timing
-       figure for the whole block exists.
-     - ``make synth`` synthesizes each unit alone, the refill context apart
-       from the scheduler, and times the joined netlist. On the design before
-       the slide rebuild the scheduler without its contexts gave 350,314
-       cells and 27,023 flops, and with its eight old contexts 1,219,450
-       cells and -14,404.5 ps of setup slack, through about 435 chained cells
-       of one context (``make synth-unit UNIT=sdw_sched``). The rebuilt refill
-       contexts hold 77,208 multiplexer bits where the old ones held
-       4,316,888, but the mapping of the rebuilt refill engine did not finish
-       in 79 minutes at 8.8 GB. The overflow store, level store and ladder
-       were not synthesized again, the rebuilt scheduler was not synthesized,
-       and the joined timing has not run. Earlier unit figures (slow corner):
-       ladder +1,068.4 ps and deep store +832.3 ps from flop to flop, egress
-       +479 ps, regs +181 ps, ordtab +478 ps, ingress +130 ps overall. The
-       wait buffer alone has +532.6 ps overall and the high-water unit
-       +781.8 ps (``make synth TOP=...``). ``make pnr`` does not exist yet.
-       This item has had more than two attempts.
+     - The whole block misses the 400 MHz clock in synthesis.
+     - ``make synth`` completed for the first time, on the design as it stood
+       before this round's fixes. It synthesizes each unit alone, the refill
+       context apart from the scheduler, and times the joined netlist at the
+       ASAP7 slow corner: 1,797,790 cells, 182,090 flops, 1,176 RAM macros and
+       912,184 um². The worst flop-to-flop slack is -2,293.0 ps, from the
+       registered side of the level store's S+5 result (``a_side_s5``) into
+       the returned-level registers of every refill context. The worst path
+       into a macro is -16,245.2 ps, from a refill context's slot key to a
+       level store read address. Paths at macro pins are timed before any
+       buffering, so that figure is pessimistic, but both paths run through
+       the refill contexts' multiplexers and need an RTL change. Inputs to
+       flops have +882.7 ps and flops to outputs +830.6 ps. The design with
+       this round's fixes has not been synthesized, and ``make pnr`` does not
+       exist yet. This item has had more than two attempts.
    * - K5
      - Coverage and formal proofs are not built, and the mutant table is not
        fully run on the rebuilt design.
@@ -100,17 +112,24 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        burst beat start 3 cycles after acceptance and break the 10-cycle
        bound.
    * - K7
-     - Refill waits are bounded by holding event starts.
-     - A refill read or overflow search refused for 4 cycles in a row raises
-       a request that holds one event start, at most once every 9 cycles, so
-       no refill waits more than 15 cycles (asserted). The held start can
-       hold ``s_axis_tready`` low. A stream whose levels all lie in one bank
-       still leaves one read cycle per level taken, so the ``levelpipe`` case
-       modify_bank with 48 levels refills every level late (at most 14
-       cycles). ``stop_bank_modify`` (seed 52) fails on refill time, and
-       ``modify_window`` (seed 28), which passed before the bound was added,
-       now fails because a held start delays records of other books to 12
-       cycles and holds the input off for 3 cycles.
+     - Refill waits are bounded by holding event starts, and one-bank modify
+       streams still leave refills late.
+     - A refill read or overflow search refused for 4 cycles in a row raises a
+       request that holds one event start, at most once every 9 cycles, so no
+       refill waits more than 15 cycles (asserted). The held start delays the
+       beat due in that slot by one slot, so ``modify_window`` (seed 28) has
+       records at 12 cycles and 3 held-off cycles, and ``ingress_held_start``
+       (seed 56) records at 12 cycles. Refill contexts read levels only for
+       short sides and take turns, which removed the ladder drain of one-bank
+       modify rounds. ``bank_modify_rounds`` (seed 62) keeps every record
+       within 8 cycles with the input never held off, but a price-changing
+       modify left level 32 empty for 13 cycles, and the ``levelpipe`` case
+       bank_rounds keeps a side below 34 levels for up to 117 cycles (65 with
+       levels 3 ticks apart), with the ladder down to 31 levels. Appends get
+       one even ladder cycle each and every modify empties a level of another
+       side, so the appends have no slack. This cause was found by reasoning
+       and not traced. ``stop_bank_modify`` (seed 52) holds the input off for
+       74 cycles and has records at 12 cycles.
    * - K8
      - The anchor release case is reproduced at unit level only.
      - The ``levelpipe`` cases ovf_gap and ovf_tail drain sides whose last
@@ -152,14 +171,6 @@ reasoning or by a probe. Each line gives the reason. Figures come from
      - ``slide_drain`` and case S2 of ``slide_corners`` check every record
        and then empty the book so that every level shows as the touch. They
        take no snapshot.
-   * - K15
-     - A modify with both changes deeper than the window that wraps a
-       quantity or finds the overflow store full does not drop the book's
-       next event if that event starts two cycles later.
-     - The second change's result returns in S+6, after the next event's
-       ladder pass in S+3 has committed. The wrap flag of level store slot A
-       still drops the next event of the book combinationally in S+3, so the
-       flag's path from the macro is untimed (K4).
    * - K17
      - The OVF_LEVEL high water can exceed the store's 256 entries.
      - The high water is taken over per-book counts that change only at the
@@ -204,21 +215,23 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        counts chained passes and selections taken from the result register.
    * - K24
      - Top-level tests that fail on figures.
-     - They stay in the suite and are listed in ``dv/tb/known_failures``, so
-       ``make test`` reports them without failing. Every record of each
-       equals the model except in the two tests of K51. ``uc3_limit_move``,
-       ``uc3_walk``, ``slide_corners``, ``sliding_cases``, ``errors``,
-       ``slide_dr1``, ``slide_flow_rate``, ``slide_refill``,
-       ``clear_behind_defer``, ``empty_ladder`` and ``stop_walk`` fail on
-       records of books that were not stopped over 10 cycles or on held-off
-       input (K1). ``held_many`` (slides of 2 levels took 27 to 47 cycles)
-       and ``window_empty`` (30 cycles) fail on the 24-cycle budget when
-       several slides share the engine's ports, and ``stop_port_share`` (25
-       and 40 cycles) when every other book sends price-changing modifies
-       (K47). ``deep_refill`` and ``stop_sweep`` fail on refill time (K2),
-       ``stop_bank_modify`` and ``modify_window`` on the refill's held
-       starts (K7), ``stop_fast`` on K44, and ``stop_empty_reset`` on 7
-       held-off cycles and one record of 15 cycles.
+     - They stay in the suite and are listed in ``dv/tb/known_failures`` with
+       the class ``figures``, so ``make test`` reports them as known only
+       while every record equals the model, no other check fails and no
+       checker stops the run. ``uc3_limit_move``, ``uc3_walk``,
+       ``slide_corners``, ``sliding_cases``, ``errors``, ``slide_dr1``,
+       ``slide_flow_rate``, ``slide_refill``, ``clear_behind_defer``,
+       ``empty_ladder`` and ``stop_walk`` fail on records of books that were
+       not stopped over 10 cycles or on held-off input (K1). ``held_many``
+       (slides of 2 levels took up to 47 cycles) and ``window_empty`` (30
+       cycles) fail on the 24-cycle budget when several slides share the
+       engine's ports, and ``stop_port_share`` (up to 40 cycles) when every
+       other book sends price-changing modifies (K47). ``deep_refill``,
+       ``stop_sweep`` and ``key_extremes`` fail on refill time and hold-back
+       (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
+       and ``bank_modify_rounds`` on held starts and one-bank refills (K7),
+       ``stop_fast`` on K44, ``modify_wrap_next`` on K53, and
+       ``stop_empty_reset`` on 6 held-off cycles and one record of 15 cycles.
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.
@@ -275,35 +288,70 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        bound among pending sides. ``stop_many_books`` reports the fifth
        slide's time only.
    * - K49
-     - Every event pass that does not commit kills its side's refill
-       contexts, and a sliding side's refill searches resume one cycle after
-       the slide ends.
-     - Both cost refill time on error paths and after slides only.
-   * - K50
-     - A clear right after a spill that lost levels leaves ERR_OVF_FULL
-       unset.
-     - The lost level is reported on the book's next record, and a clear's
-       record carries no error of the old book, so the sticky error of the
-       loss is never raised, which the requirements' rule for a full overflow
-       store does not allow.
-   * - K51
-     - Record mismatches in ``defer_errors`` and ``stop_ovf_full``.
-     - ``defer_errors`` (seed 36) has 14 record mismatches in 1,400 records
-       and ``stop_ovf_full`` (seed 45) one, where its spill lost no level
-       because the store was not full when the spill inserted. Neither was
-       traced this round, so a data fault is not excluded.
+     - A full side's first refill after it filled can take 10 cycles, and a
+       sliding side's refill searches resume one cycle after the slide ends.
+     - A full side searches ahead only while three refill contexts are free,
+       so the ``levelpipe`` case undefined_side refills 1 of 86 levels after
+       10 cycles, which that test reports as known. A pass that does not
+       commit kills its side's refills only when it carried a level change.
    * - K52
      - Files above the size the team's rules allow.
      - ``sdw_sched.sv`` (1,385 lines with its port list) and
        ``sdw_sched_refill_ctx.sv`` (952 lines) should be split, and the RTL
        (about 12,800 lines without checkers) is above the 7,000 to 9,000
        lines the requirements expect.
+   * - K53
+     - The event right behind a modify whose second change lies deeper than
+       the window waits in the wait buffer.
+     - The second change's result returns in S+6, after the next event's
+       ladder pass, so the book's next event (other than a clear) is stopped
+       when it meets such a modify and applies after it, checking the stale
+       flag then. It is therefore dropped when the modify wrapped a quantity
+       or found the store full, but its record and those of later events of
+       its book miss the 10-cycle target when the next start slots are taken.
+       ``modify_wrap_next`` (seed 58) has records at 12 and 13 cycles, and a
+       scratch run with another book in every start slot gave 37 cycles and up
+       to 181 for a following burst.
+   * - K54
+     - Start rules at ingress leave three costs.
+     - A start slot held for a refill whose two cycles begin in an even cycle
+       refuses that cycle's start after ``s_axis_tready`` was raised, so a
+       beat accepted then can start up to 4 cycles after acceptance. This was
+       found by reasoning and is allowed by the table of Flow Control, but no
+       test has reached it. Each beat released from the hold buffer costs one
+       input slot, so in the ``ingress`` unit case of a book held back and
+       released in turns the input was held off for 381 of 560 cycles. A beat
+       of a held-back book accepted in an odd cycle keeps ``s_axis_tready``
+       low in the next even cycle, although the beat moves to the hold buffer
+       then. The new path from the input beat's book field through the start
+       choice to the ready flop has not been synthesized.
+   * - K55
+     - Three tests do not show that they reach their case.
+     - ``refill_head_switch`` (seed 55, and seeds 101 to 104 once) passes but
+       never reached a refill chain of three contexts whose anchor switch left
+       two heads, and 66 variants of a ``levelpipe`` case reached at most two
+       contexts. The mend, which clears every context chained behind a cleared
+       one in the same cycle, and the claim that a read issued in a context's
+       kill cycle cannot return into a new context, rest on reading the RTL.
+       ``hold_release_order`` (seed 63) reached the release-order fault only
+       through the undefined-type refill stall, which is mended, and hold-back
+       cannot be seen at the ports, so the test no longer shows that a release
+       happens. The ``ingress`` unit test covers the start order by driving
+       the hold-back input. ``out_room_replay`` and ``refill_head_switch`` run
+       with output backpressure, so they print latency, held-off input and
+       refill time without failing on them, and their slide checks are off.
+   * - K56
+     - OVF_LEVEL's high water takes a record's counts 2 cycles late.
+     - The high water is sampled in S+7 and registered at the end of S+8, so a
+       read in the 2 cycles after an event record is queued returns the value
+       before that record. This was found by reading the RTL and has not been
+       run. The occupancy field can exceed the high water under the rule of
+       the Registers section, so that is not the same fault.
 
 Closed Items
 ============
 
-The table below lists the items that the rebuild of the slide path closed
-and what closed them.
+The table below lists the closed items and what closed them.
 
 .. list-table:: Closed items
    :header-rows: 1
@@ -332,7 +380,7 @@ and what closed them.
      - The held-write buffer, deferred queue, park buffer and placement
        against two anchors were removed. Every change is placed against one
        anchor, and an event of a sliding book waits before it changes
-       anything. K50 and K51 are what remains on the same tests.
+       anything. K50 and K51 were what remained on the same tests.
    * - K33
      - One sliding book could hold the input of every book through the
        credit block.
@@ -344,3 +392,18 @@ and what closed them.
      - A stopped book's events no longer drain its ladder during the slide,
        so its reserve need not be refilled then. Refill time after slides is
        part of K2 and K49.
+   * - K15
+     - An event starting 2 cycles behind a modify whose second change wraps a
+       quantity or finds the overflow store full was applied.
+     - Such an event now waits in the wait buffer and checks the stale flag
+       when it applies (``modify_wrap_next`` records exact, latency in K53).
+   * - K50
+     - A clear right after a spill that lost levels left ERR_OVF_FULL unset.
+     - The slide that loses a level now raises ERR_OVF_FULL and counts
+       CNT_ERR[8] itself (``slide_loss_clear``, ``stop_ovf_full``,
+       ``ovf_fill``).
+   * - K51
+     - Record mismatches in ``defer_errors`` and ``stop_ovf_full``.
+     - Every mismatch was the side of a stale book's modify or delete, which
+       the Event Side section allows to follow the beat or the order, and the
+       scoreboard now accepts either. Both tests pass.
