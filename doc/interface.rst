@@ -140,8 +140,7 @@ start nor enter the full hold buffer stops the input.
 
 A start slot held for a refill (section 11.3) and a nearly full wait buffer
 block every book. Such a block holds start slots, not a book, so no beat
-enters the hold buffer because of it, and a held slot empties only the start
-slot it holds, whatever its phase.
+enters the hold buffer because of it.
 
 The table below lists the only cases in which an accepted beat can start
 later than *a* + 2.
@@ -150,14 +149,14 @@ later than *a* + 2.
 Case                                            Beats that can start later
 ==============================================  ==============================
 In the odd cycle that chooses a start, the      That beat
-beat's book is held back or has beats in the
-hold buffer
+beat's book is held back, has beats in the
+hold buffer, or is blocked with every book
 In an even cycle with beats waiting, output     Every waiting beat and a beat
 room is short, initialization is not done or    accepted in that cycle
 a clear waits for the scrubber
 The chosen input beat's start is refused in     Every waiting beat and a beat
-its even cycle because its book or every book   accepted in that cycle
-is blocked
+its even cycle because its book was blocked     accepted in that cycle
+after the choice
 ==============================================  ==============================
 
 Output Records

@@ -54,11 +54,7 @@ push it two cycles late.
 A head whose own book is blocked or has beats in the hold buffer moves to the
 hold buffer. When every book is blocked, by a held refill slot or a nearly
 full wait buffer, the head stays in the queue and starts first once the block
-falls, because such a block holds start slots rather than a book. The choice
-ignores such a block, and the start cycle refuses the start while it lasts.
-A held slot whose two cycles begin in an even cycle therefore does not also
-empty the next slot. The ready flop for an even cycle stays low after a
-choice made under such a block.
+falls, because such a block holds start slots rather than a book.
 
 Order Table
 ===========

@@ -86,29 +86,27 @@ module sdw_ingress
   // ---------------------------------------------------------------------------
   // Accepted beats wait here in arrival order. The head leaves when it starts
   // or when it moves to the hold buffer.
-  input_count_t                input_count_q;
-  held_beat_t                  input_head_q;
-  held_beat_t                  input_skid_q;
-  held_beat_t                  beat_in;
-  logic                        ready_q;
-  logic                        accept_q;
+  input_count_t input_count_q;
+  held_beat_t   input_head_q;
+  held_beat_t   input_skid_q;
+  held_beat_t   beat_in;
+  logic         ready_q;
+  logic         accept_q;
 
-  logic                        accept;
-  logic                        clear_wait;
-  logic                        start;
-  logic                        start_from_input;
-  logic                        input_move;
-  logic                        input_pop;
-  input_count_t                input_count_after_pop;
-  input_count_t                input_count_next;
-  logic                        ready_next;
-  logic                        input_head_load;
-  logic                        input_skid_load;
-  logic                        choose_input;
-  logic                        release_next;
-  logic                        release_q;
-  logic                        slot_block;
-  logic         [NumBooks-1:0] book_block;
+  logic         accept;
+  logic         clear_wait;
+  logic         start;
+  logic         start_from_input;
+  logic         input_move;
+  logic         input_pop;
+  input_count_t input_count_after_pop;
+  input_count_t input_count_next;
+  logic         ready_next;
+  logic         input_head_load;
+  logic         input_skid_load;
+  logic         choose_input;
+  logic         release_next;
+  logic         release_q;
 
   assign beat_in               = capture(in_beat_t'(s_axis_tdata));
   assign accept                = s_axis_tvalid && ready_q;
@@ -120,14 +118,14 @@ module sdw_ingress
   // Ready is raised only when a beat taken next cycle can start within two
   // cycles. Before an odd cycle the queue must be empty and the slot must not
   // be kept for a held beat. Before an even cycle one beat may wait, but only
-  // the beat chosen in this cycle with no block of every book, because a beat
-  // that misses its start would start ahead of the new one. Room is sampled
+  // the beat chosen in this cycle, because a beat that lost its choice to a
+  // block would start ahead of the new one two cycles late. Room is sampled
   // one cycle early, and a beat that loses its start to a late drop in room
   // or a late block waits in the skid entry.
   always_comb begin
     if (phase_q) begin
       ready_next = !release_next && ((input_count_next == '0) ||
-          ((input_count_next == input_count_t'(1)) && choose_input && !slot_block));
+                                     ((input_count_next == input_count_t'(1)) && choose_input));
     end else begin
       ready_next = (input_count_next == '0) && !release_q;
     end
@@ -182,10 +180,11 @@ module sdw_ingress
   logic       [HoldIndexW-1:0] start_index_q;
   held_beat_t                  start_beat_q;
 
-  // A block of every book holds start slots, not a book. The head then stays
-  // in the queue, and the choice ignores the block because the start cycle
-  // checks it again. A held slot that begins in an even cycle would otherwise
-  // also empty the next slot.
+  // A block of every book holds a start slot, not a book, so the head then
+  // stays in the queue and starts first once the slot has passed
+  logic                        slot_block;
+  logic       [  NumBooks-1:0] book_block;
+
   assign slot_block = &sched_ingress_block;
   assign book_block = slot_block ? '0 : sched_ingress_block;
   assign input_head_bound = (input_count_q != '0) &&
@@ -199,7 +198,7 @@ module sdw_ingress
   ) u_hold (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .sched_ingress_block    (book_block),
+      .sched_ingress_block    (sched_ingress_block),
       .ingress_hold_push      (hold_push),
       .ingress_hold_push_book (input_head_q.book),
       .ingress_hold_push_data (input_head_q),
@@ -227,10 +226,11 @@ module sdw_ingress
   logic       pick_load;
 
   // A candidate behind a moving head must not share its book
-  assign head_startable = !book_block[input_head_q.book] && !hold_book_held[input_head_q.book];
-  assign skid_startable = !book_block[input_skid_q.book] && !hold_book_held[input_skid_q.book] &&
-      (input_skid_q.book != input_head_q.book);
-  assign bus_startable = !book_block[beat_in.book] && !hold_book_held[beat_in.book] &&
+  assign head_startable = !sched_ingress_block[input_head_q.book] &&
+      !hold_book_held[input_head_q.book];
+  assign skid_startable = !sched_ingress_block[input_skid_q.book] &&
+      !hold_book_held[input_skid_q.book] && (input_skid_q.book != input_head_q.book);
+  assign bus_startable = !sched_ingress_block[beat_in.book] && !hold_book_held[beat_in.book] &&
       !(input_move && (beat_in.book == input_head_q.book));
 
   always_comb begin

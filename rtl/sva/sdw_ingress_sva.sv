@@ -196,11 +196,10 @@ module sdw_ingress_sva
   // Start deadline
   // ---------------------------------------------------------------------------
   // Each beat of the input queue carries its book, its age and an excuse. A
-  // beat is excused when its own book alone is blocked, or is held, in an odd
-  // cycle, in which the start is chosen, or when a start of an input beat is
-  // refused in its even cycle, which delays every queued beat and a beat
-  // accepted in that cycle. A block of every book holds start slots, so it
-  // excuses only through a refused start. A beat without an excuse must leave the queue within two cycles of
+  // beat is excused when its own book is blocked or held in an odd cycle, in
+  // which the start is chosen, or when a start of an input beat is refused in
+  // its even cycle, which delays every queued beat and a beat accepted in that
+  // cycle. A beat without an excuse must leave the queue within two cycles of
   // its acceptance, and a beat leaves it other than by starting only to enter
   // the hold buffer.
   typedef struct packed {
@@ -220,8 +219,7 @@ module sdw_ingress_sva
       ((count_q != '0) && !(egress_ingress_room && ordtab_ingress_init_done &&
                             !ingress_regs_clear_wait)) ||
       (start_valid_q && !start_from_hold_q && !ingress_egress_start));
-  assign book_refused = !phase_q ? '0 :
-      (&sched_ingress_block) ? hold_book_held : (sched_ingress_block | hold_book_held);
+  assign book_refused = phase_q ? (sched_ingress_block | hold_book_held) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -84,8 +84,6 @@ module tb_ingress;
   logic    [NumBooks-1:0]  deadline_books;
   longint                  slot_blocks   [$];
   int                      late_starts;
-  logic                    count_lost;
-  int                      lost_slots;
   int                      passed;
   int                      failed;
   longint                  cycle;
@@ -299,13 +297,6 @@ module tb_ingress;
     end
     if ((sched_block == '1) && (block_before != '1)) slot_blocks.push_back(cycle);
 
-    // Start slots lost around a held slot while a beat was ready for them
-    if (count_lost && (slot_blocks.size() != 0) && (cycle - slot_blocks[$] <= 4) &&
-        (cycle % 2 == start_parity) && !start && (waiting.size() != 0) &&
-        (waiting[0].accepted < cycle - 1)) begin
-      lost_slots++;
-    end
-
     accepted = s_axis_tvalid && s_axis_tready;
     if (accepted) begin
       waiting.push_back('{beat: in_beat_t'(s_axis_tdata), accepted: cycle,
@@ -489,8 +480,6 @@ module tb_ingress;
     deadline_on   = 1'b0;
     deadline_books = '0;
     late_starts   = 0;
-    count_lost    = 1'b0;
-    lost_slots    = 0;
     stale_shadow  = '0;
     model_reset();
     for (int b = 0; b < NumBooks; b++) next_seq[b] = 32'(1000 * b);
@@ -644,12 +633,9 @@ module tb_ingress;
 
     // Every book blocked for two cycles, which holds one start slot, at both
     // phases. A beat accepted after the block begins must start within two
-    // cycles, only beats accepted before it can be late, and each block
-    // empties one start slot at most.
+    // cycles, and only beats accepted before it can be late.
     offer_gap = 0;
     late_starts = 0;
-    lost_slots = 0;
-    count_lost = 1'b1;
     deadline_books = '1;
     deadline_on = 1'b1;
     for (int round = 0; round < 40; round++) begin
@@ -663,11 +649,8 @@ module tb_ingress;
     end
     drain(100);
     deadline_on = 1'b0;
-    count_lost  = 1'b0;
     check(late_starts == 0, $sformatf("%0d beats late around a held slot", late_starts));
     check(slot_blocks.size() >= 40, "held slots not seen");
-    check(lost_slots <= 40, $sformatf("40 held slots emptied %0d start slots", lost_slots));
-    $display("ingress: held slot case, 40 held slots emptied %0d start slots", lost_slots);
 
     // A clear of a blocked book waits in the hold and applies in order
     offer_gap = 1;
