@@ -50,11 +50,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        whose refills wait is held back.
      - A refill from the overflow store is a find-first-after-key of the side,
        and a sliding side's refill waits whenever its search reaches a moving
-       word or the overflow store. In ``deep_refill`` (seed 29) 65 of 406
-       deletes and executes left level 32 missing, for up to 457 cycles,
-       records of books that were not stopped came up to 25 cycles after
-       acceptance, and ``s_axis_tready`` was low for 357 cycles with a beat
-       offered. Books 1 and 4 each slid 40 times, 39 of them while the book
+       word or the overflow store. In ``deep_refill`` (seed 29) level 32 stayed missing for up to 207 cycles after a delete or execute, records of books that were not stopped came up to 31 cycles after acceptance, and ``s_axis_tready`` was low for 361 cycles with a beat offered. Books 1 and 4 each slid 40 times, 39 of them while the book
        was stopped, so book 4's bid level 32 stayed missing through the run of
        slides. The late records with no slide pending and the held-off cycles
        were not traced. The random phase of ``key_extremes`` (seed 54) drives
@@ -118,8 +114,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        request that holds one event start, at most once every 9 cycles, so no
        refill waits more than 15 cycles (asserted). The held start delays the
        beat due in that slot by one slot, so ``modify_window`` (seed 28) has
-       records at 12 cycles and 3 held-off cycles, and ``ingress_held_start``
-       (seed 56) records at 12 cycles. Refill contexts read levels only for
+       records at 12 cycles and 3 held-off cycles, and ``ingress_held_start`` (seed 56) records at 14 cycles. Refill contexts read levels only for
        short sides and take turns, which removed the ladder drain of one-bank
        modify rounds. ``bank_modify_rounds`` (seed 62) keeps every record
        within 8 cycles with the input never held off, but a price-changing
@@ -128,8 +123,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        levels 3 ticks apart), with the ladder down to 31 levels. Appends get
        one even ladder cycle each and every modify empties a level of another
        side, so the appends have no slack. This cause was found by reasoning
-       and not traced. ``stop_bank_modify`` (seed 52) holds the input off for
-       74 cycles and has records at 12 cycles.
+       and not traced. A held slot whose two cycles begin in an even cycle also empties the next slot. ``stop_bank_modify`` (seed 52) holds the input off for 148 cycles and has records at 14 cycles.
    * - K8
      - The anchor release case is reproduced at unit level only.
      - The ``levelpipe`` cases ovf_gap and ovf_tail drain sides whose last
@@ -314,11 +308,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        to 181 for a following burst.
    * - K54
      - Start rules at ingress leave three costs.
-     - A start slot held for a refill whose two cycles begin in an even cycle
-       refuses that cycle's start after ``s_axis_tready`` was raised, so a
-       beat accepted then can start up to 4 cycles after acceptance. This was
-       found by reasoning and is allowed by the table of Flow Control, but no
-       test has reached it. Each beat released from the hold buffer costs one
+     - A start slot held for a refill whose two cycles begin in an even cycle refuses that cycle's start after ``s_axis_tready`` was raised, so a beat accepted then starts later than 2 cycles after acceptance. The table of Flow Control allows this. Each beat released from the hold buffer costs one
        input slot, so in the ``ingress`` unit case of a book held back and
        released in turns the input was held off for 381 of 560 cycles. A beat
        of a held-back book accepted in an odd cycle keeps ``s_axis_tready``
@@ -347,6 +337,23 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        before that record. This was found by reading the RTL and has not been
        run. The occupancy field can exceed the high water under the rule of
        the Registers section, so that is not the same fault.
+   * - K57
+     - A side whose window levels run out while it still holds overflow levels
+       gets no append for about 12 cycles.
+     - The side's last refill context is capped, and no search follows a
+       capped context on such a side until it has drained. The next window
+       search from the horizon then comes back empty, and only after that is
+       the overflow search made. Deletes at one book's full rate therefore
+       show level 32 late. In ``slide_drain`` (seed 25) a wait-buffer block
+       happens to cover the gap, so the test passes. An ingress change that
+       let a held start slot empty only its own slot uncovered it (11 cycles)
+       and was taken back. With that change ``deep_refill`` also drained book
+       4's bid ladder from 32 to 11 levels with no append for 457 cycles,
+       because on that side every delete slides the anchor and each anchor
+       switch cancelled the context whose window search had come back empty
+       before its overflow search was made. Both were traced in simulation and
+       neither is mended. Why ``deep_refill`` reaches 207 cycles without that
+       change was not traced (K2).
 
 Closed Items
 ============

@@ -81,14 +81,15 @@ and runs the same command. In a clean clone on an idle 8-core machine it took
 
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
-compared bit for bit with the C reference model. Twenty-two top-level tests
-fail and are reported as known failures (`dv/tb/known_failures`, listed in
-`doc/known_issues.rst`). Twenty of them fail on latency, slide time, refill
-time or held-off input with every record exact. `defer_errors` has 14 record
-mismatches and `stop_ovf_full` one, which are not yet traced (K51). The main
-open item is that events stopped by their own book's slide replay only in
-pass slots that other events leave, so at the full input rate their backlog
-holds the input off and delays other books (K1).
+compared bit for bit with the C reference model, and every record of every
+top-level test equals it. Twenty-four top-level tests fail on figures and are
+reported as known failures (`dv/tb/known_failures`, listed in
+`doc/known_issues.rst`). Such a test counts as known only while it has no
+record mismatch, no other failed check and no checker stop. The main open
+item is that events stopped by their own book's slide replay only in pass
+slots that other events leave, so they miss the 10-cycle target, and at the
+full input rate their backlog holds the input off and delays other books
+(K1).
 
 | Result                                                        | Target            | Measured                                  |
 |---------------------------------------------------------------|-------------------|-------------------------------------------|
@@ -97,28 +98,36 @@ holds the input off and delays other books (K1).
 | Latency of a back-to-back input burst                         | at most 10 cycles | 10 cycles (`burst`)                       |
 | Offered beats held off at one event per 2 cycles, mixed test  | none              | none (`uc1_mixed`)                        |
 | Level 32 shown again after a delete or execute                | at most 8 cycles  | no visible deficit (`drain`)              |
-| Level 32 shown again after a price-changing modify            | none stated       | 1 of 19,951 modifies left a deficit, of 1 cycle (`modify_stream`) |
+| Level 32 shown again after a price-changing modify            | at most 8 cycles  | 2,936 of 19,951 modifies left a deficit, each of 1 cycle (`modify_stream`) |
+| Level 32 after one-bank modify rounds on 16 books             | at most 8 cycles  | up to 13 cycles, records within 8 cycles, no beat held off (`bank_modify_rounds`, failing, K7) |
 | Orders placed without a stash overflow                        | 32,768            | 32,768 (`fill`)                           |
 | 4-level spill and restore, trigger accept to slide end        | at most 24 cycles | 20 cycles (`stop_spill_restore`, `slide_dr5`, `move` unit test) |
 | Slides of at most 4 levels in the limit move, trigger not stopped | at most 24 cycles | 18 cycles (`uc3_limit_move`, failing on K1) |
+| Slides of at most 4 levels in the walk, trigger not stopped   | at most 24 cycles | 8 of 5,067 over 24, up to 98 cycles (`uc3_walk`, failing) |
 | Slides sharing the engine's ports with other slides           | at most 24 cycles | up to 47 cycles (`held_many`, failing)    |
-| Events behind a slide of their own book that moves levels     | no bound stated   | up to 315 cycles in `uc3_limit_move`, 7,234 in `defer_better` |
-| Records of books not stopped, limit move and walk             | at most 10 cycles | up to 35 and 92 cycles (`uc3_limit_move`, `uc3_walk`, failing) |
-| Beats held off, limit move and walk                           | none              | 15,161 and 20,073 cycles (failing, K1)    |
-| Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 14 cycles (`levelpipe` unit test, ovf_tail) |
+| Events behind a slide of their own book that moves levels     | at most 10 cycles | up to 312 cycles in `uc3_limit_move`, 1,124 in `uc3_walk`, 7,234 in `defer_better` (missed, K1) |
+| Records of books not stopped, limit move and walk             | at most 10 cycles | up to 28 and 92 cycles (`uc3_limit_move`, `uc3_walk`, failing) |
+| Beats held off, limit move and walk                           | none              | 16,340 and 20,034 cycles (failing, K1)    |
+| Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 207 cycles (`deep_refill`, failing, K2) |
 | Wait of a refill read or overflow search                      | bounded           | at most 15 cycles, asserted in every test |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, `stop_snapshot`) |
 
-`make synth` of the whole block has not completed (K4). On the design before
-this rebuild, the scheduler with its eight old refill contexts had 1,219,450
-cells and -14,404.5 ps of setup slack (`make synth-unit UNIT=sdw_sched`). The
-rebuilt refill contexts hold 77,208 multiplexer bits where the old ones held
-4,316,888, but the rebuilt scheduler has not been synthesized. Unit synthesis
-at the ASAP7 slow corner (`make synth TOP=...`) gives +1,068.4 ps from flop
-to flop for the full-size ladder, +832.3 ps for the deep store, +532.6 ps
-overall for the wait buffer and +781.8 ps for the overflow high-water unit.
-Paths that end on RAM macro pins are listed apart by `syn/report.sh`, because
-synthesis does not buffer them, and they are timed only after placement,
-which is not built yet. Coverage and formal proofs are not built. `make
+`make synth` of the whole block completed for the first time, on the design
+as it stood before this round's fixes. It synthesizes each unit alone and
+times the joined netlist at the ASAP7 slow corner. The result is given in
+the table below.
+
+| Result                              | Target      | Measured                                   |
+|-------------------------------------|-------------|--------------------------------------------|
+| Cells, flops, RAM macros            | none stated | 1,797,790, 182,090, 1,176                  |
+| Area                                | none stated | 912,184 um²                                |
+| Worst setup slack, flop to flop     | 0 ps or more | -2,293.0 ps, level store result into the refill contexts (K4) |
+| Worst setup slack, into a RAM macro | 0 ps or more | -16,245.2 ps, refill context key to a level store read address (K4) |
+| Worst setup slack, inputs and outputs | 0 ps or more | +882.7 ps and +830.6 ps                  |
+
+Paths that end on RAM macro pins are listed apart by `syn/report.sh`,
+because synthesis does not buffer them, and they are timed only after
+placement, which is not built yet. The design with this round's fixes has
+not been synthesized. Coverage and formal proofs are not built. `make
 mutants` kills or waives every row of the mutant table, with M12 and M26
 waived as equivalent by argument and their proofs undecided (K5).
