@@ -88,18 +88,15 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        this round's fixes has not been synthesized, and ``make pnr`` does not
        exist yet. This item has had more than two attempts.
    * - K5
-     - Coverage and formal proofs are not built, and the mutant table is not
-       fully run on the rebuilt design.
-     - The invariants of the requirements are asserted in simulation only.
-       M25 and M30 left the table with the refill context's rewrite, and M32
-       and M33 were drawn on the rebuilt design and are killed. On the
-       rebuilt design 18 rows were killed and the 10 rows of the ingress,
-       overflow store, ladder and register units were not run again, because
-       their files and tests did not change (``make mutants`` runs all 30 in
-       CI). M12 and M26 carry the two waivers and both survive. eqy left M26 undecided on the current find-next unit, and
-       M12's argument has not been checked against the rebuilt refill
-       contexts. The ``refill_tail_default`` bounded check was undecided
-       after 15 minutes.
+     - Coverage and formal proofs are not built, and two mutants are waived
+       without a decided proof.
+     - The invariants of the requirements are asserted in simulation only. In
+       a pass of ``make mutants`` over this round's design 27 rows were killed
+       and M12 and M26 survived. M27's line is gone, and M34, drawn in its
+       place, is killed. M12 and M26 carry the two waivers. eqy left M26
+       undecided on the current find-next unit, M12's argument has not been
+       checked against the refill contexts as they now stand, and the
+       ``refill_tail_default`` bounded check was undecided after 15 minutes.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
