@@ -50,18 +50,25 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        whose refills wait is held back.
      - A refill from the overflow store is a find-first-after-key of the side,
        and a sliding side's refill waits whenever its search reaches a moving
-       word or the overflow store. In ``deep_refill`` (seed 29) level 32 stayed missing for up to 207 cycles after a delete or execute, records of books that were not stopped came up to 31 cycles after acceptance, and ``s_axis_tready`` was low for 361 cycles with a beat offered. Books 1 and 4 each slid 40 times, 39 of them while the book
-       was stopped, so book 4's bid level 32 stayed missing through the run of
-       slides. The late records with no slide pending and the held-off cycles
-       were not traced. The random phase of ``key_extremes`` (seed 54) drives
-       one book with levels near both ends of the price range, so most of them
-       lie in the overflow store. Its records came up to 111 cycles after
-       acceptance with no slide pending and the input was held off for 2,731
-       cycles, which was not traced either and matches a book held back while
-       its refills search the overflow store. ``stop_sweep`` (seed 50) refills
-       after a full execute in 13 cycles, and the ``levelpipe`` unit test
-       measures up to 14 cycles in its ovf_tail cases. This is the third
-       attempt at the figure.
+       word or the overflow store. In ``deep_refill`` (seed 29) level 32
+       stayed missing for up to 207 cycles after a delete or execute, records
+       of books that were not stopped came up to 31 cycles after acceptance,
+       and ``s_axis_tready`` was low for 361 cycles with a beat offered. Books
+       1 and 4 each slid 40 times, 39 of them while the book was stopped,
+       which is taken to be why book 4's bid level 32 stayed missing through
+       the run of slides (read from the test's summary, not traced). Both of
+       its records over 10 cycles came while other books slid (K1). The
+       held-off cycles came while up to 220 events of the draining books
+       waited behind their slides, which matches the full wait buffer of K1,
+       but they were not traced. The random phase of ``key_extremes`` (seed
+       54) drives one book with levels near both ends of the price range, so
+       most of them lie in the overflow store. Its records came up to 111
+       cycles after acceptance with no slide pending and the input was held
+       off for 2,731 cycles, which was not traced either and matches a book
+       held back while its refills search the overflow store. ``stop_sweep``
+       (seed 50) refills after a full execute in 13 cycles, and the
+       ``levelpipe`` unit test measures up to 14 cycles in its ovf_tail cases.
+       This is the third attempt at the figure.
    * - K3
      - A snapshot walk has no time limit.
      - The walk holds no book. It reads in cycles that events, refills and
