@@ -31,19 +31,19 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        until the input pauses or the full buffer stops the input. The replays
        in even ladder cycles that refills leave are not built, because they
        need the level store slots, the write port and the second overflow slot
-       in both phases. Stopped events waited up to 312 cycles in
-       ``uc3_limit_move`` (seed 21, 19,966 events stopped), 1,124 in
-       ``uc3_walk`` (seed 22, 99,115 stopped), 1,368 in ``errors`` (seed 4),
-       598 in ``deep_refill`` (seed 29) and 7,234 in ``defer_better`` (seed
+       in both phases. Stopped events waited up to 311 cycles in
+       ``uc3_limit_move`` (seed 21, 19,966 events stopped), 1,111 in
+       ``uc3_walk`` (seed 22, 99,164 stopped), 1,307 in ``errors`` (seed 4),
+       621 in ``deep_refill`` (seed 29) and 7,234 in ``defer_better`` (seed
        40). The testbench prints these figures and does not fail on them.
        Because the input holds beats of every book while the buffer is full,
-       ``s_axis_tready`` was low with a beat offered for 16,340 cycles in
-       ``uc3_limit_move`` and 20,034 in ``uc3_walk``, and records of books
-       that were not stopped came up to 28 and 92 cycles after acceptance.
+       ``s_axis_tready`` was low with a beat offered for 15,161 cycles in
+       ``uc3_limit_move`` and 19,859 in ``uc3_walk``, and records of books
+       that were not stopped came up to 35 and 92 cycles after acceptance.
        Every record of both tests equals the model. Slides of at most 4 levels
        whose trigger was not itself stopped end within 18 cycles of the
        trigger's acceptance in ``uc3_limit_move`` and within 20 in
-       ``slide_dr5`` and ``stop_spill_restore``. In ``uc3_walk`` 8 of 5,067
+       ``slide_dr5`` and ``stop_spill_restore``. In ``uc3_walk`` 29 of 4,980
        such slides took over 24 cycles, the longest 98.
    * - K2
      - Refills from the overflow store miss the 8-cycle figure, and a book
@@ -62,9 +62,9 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        waited behind their slides, which matches the full wait buffer of K1,
        but they were not traced. The random phase of ``key_extremes`` (seed
        54) drives one book with levels near both ends of the price range, so
-       most of them lie in the overflow store. Its records came up to 111
+       most of them lie in the overflow store. Its records came up to 122
        cycles after acceptance with no slide pending and the input was held
-       off for 2,731 cycles, which was not traced either and matches a book
+       off for 4,974 cycles, which was not traced either and matches a book
        held back while its refills search the overflow store. ``stop_sweep``
        (seed 50) refills after a full execute in 13 cycles, and the
        ``levelpipe`` unit test measures up to 14 cycles in its ovf_tail cases.
@@ -229,7 +229,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
        and ``bank_modify_rounds`` on held starts and one-bank refills (K7),
        ``stop_fast`` on K44, ``modify_wrap_next`` on K53, and
-       ``stop_empty_reset`` on 6 held-off cycles and one record of 15 cycles.
+       ``stop_empty_reset`` on 7 held-off cycles.
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.

@@ -103,11 +103,11 @@ full input rate their backlog holds the input off and delays other books
 | Orders placed without a stash overflow                        | 32,768            | 32,768 (`fill`)                           |
 | 4-level spill and restore, trigger accept to slide end        | at most 24 cycles | 20 cycles (`stop_spill_restore`, `slide_dr5`, `move` unit test) |
 | Slides of at most 4 levels in the limit move, trigger not stopped | at most 24 cycles | 18 cycles (`uc3_limit_move`, failing on K1) |
-| Slides of at most 4 levels in the walk, trigger not stopped   | at most 24 cycles | 8 of 5,067 over 24, up to 98 cycles (`uc3_walk`, failing) |
+| Slides of at most 4 levels in the walk, trigger not stopped   | at most 24 cycles | 29 of 4,980 over 24, up to 98 cycles (`uc3_walk`, failing) |
 | Slides sharing the engine's ports with other slides           | at most 24 cycles | up to 47 cycles (`held_many`, failing)    |
-| Events behind a slide of their own book that moves levels     | at most 10 cycles | up to 312 cycles in `uc3_limit_move`, 1,124 in `uc3_walk`, 7,234 in `defer_better` (missed, K1) |
-| Records of books not stopped, limit move and walk             | at most 10 cycles | up to 28 and 92 cycles (`uc3_limit_move`, `uc3_walk`, failing) |
-| Beats held off, limit move and walk                           | none              | 16,340 and 20,034 cycles (failing, K1)    |
+| Events behind a slide of their own book that moves levels     | at most 10 cycles | up to 311 cycles in `uc3_limit_move`, 1,111 in `uc3_walk`, 7,234 in `defer_better` (missed, K1) |
+| Records of books not stopped, limit move and walk             | at most 10 cycles | up to 35 and 92 cycles (`uc3_limit_move`, `uc3_walk`, failing) |
+| Beats held off, limit move and walk                           | none              | 15,161 and 19,859 cycles (failing, K1)    |
 | Refill from the overflow store after a delete or execute      | at most 8 cycles  | up to 207 cycles (`deep_refill`, failing, K2) |
 | Wait of a refill read or overflow search                      | bounded           | at most 15 cycles, asserted in every test |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, `stop_snapshot`) |
