@@ -98,12 +98,12 @@ reasoning or by a probe. Each line gives the reason. Figures come from
      - Coverage and formal proofs are not built, and two mutants are waived
        without a decided proof.
      - The invariants of the requirements are asserted in simulation only. In
-       a pass of ``make mutants`` over this round's design 27 rows were killed
-       and M12 and M26 survived. M27's line is gone, and M34, drawn in its
-       place, is killed. M12 and M26 carry the two waivers. eqy left M26
-       undecided on the current find-next unit, M12's argument has not been
-       checked against the refill contexts as they now stand, and the
-       ``refill_tail_default`` bounded check was undecided after 15 minutes.
+       the last run of ``make mutants`` 28 rows were killed and M12 and M26
+       survived. M27's line is gone, and M34 was drawn in its place. M12 and
+       M26 carry the two waivers. eqy left M26 undecided on the current
+       find-next unit, M12's argument has not been checked against the refill
+       contexts as they now stand, and the ``refill_tail_default`` bounded
+       check was undecided after 15 minutes.
    * - K6
      - ``s_axis_tready`` is low in the odd cycle after a beat accepted in an
        even cycle.
