@@ -68,13 +68,13 @@ make -k lint test elab mutants
 ```
 
 `make lint` runs Verilator `-Wall` and slang on the shipped design, `make test`
-runs every unit test and the top-level tests and ends with
-`test: N passed, N failed`, and `make elab` reads the whole design into Yosys
-and fails on any latch, combinational loop or undriven net. `make mutants`
-applies each of the 30 one-line faults of `dv/mutants/table.csv` to a copy of
-the design and runs the check its row names, and it fails when a row that is
-not waived survives or ends in an error. `.ci/run` installs what is missing
-and runs the same command. In a clean clone with an empty HOME on an idle 8-core machine it took 11
+runs every unit test and the top-level tests and ends with `test: N passed, N
+failed`, and `make elab` reads the whole design into Yosys and fails on any
+latch, combinational loop or undriven net. `make mutants` applies each of the
+30 one-line faults of `dv/mutants/table.csv` to a copy of the design and runs
+the check its row names, and it fails when a row that is not waived survives or
+ends in an error. `.ci/run` installs what is missing and runs the same command.
+In a clean clone with an empty HOME on an idle 8-core machine it took 11
 minutes, of which `make test` took 6 and `make mutants` 4.
 
 ## Measured results
