@@ -321,9 +321,10 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        choice to the ready flop has not been synthesized.
    * - K55
      - Three tests do not show that they reach their case.
-     - ``refill_head_switch`` (seed 55, and seeds 101 to 104 once) passes but
-       never reached a refill chain of three contexts whose anchor switch left
-       two heads, and 66 variants of a ``levelpipe`` case reached at most two
+     - ``refill_head_switch`` (seed 55) passes but never reached a refill
+       chain of three contexts whose anchor switch left two heads. With the
+       switch mend taken out it also passed at seeds 55, 101 to 104 and 201 to
+       216, and 66 variants of a ``levelpipe`` case reached at most two
        contexts. The mend, which clears every context chained behind a cleared
        one in the same cycle, and the claim that a read issued in a context's
        kill cycle cannot return into a new context, rest on reading the RTL.
