@@ -115,8 +115,10 @@ and the case is in the test plan.
      - High
      - A book is held at ingress while one of its sides has fewer than 4
        ladder levels and more levels in the level store than its ladder and
-       overflow store hold, so a drain cannot outrun the refill.
-     - ``slide_drain``, checked through records (known issue)
+       overflow store hold, and its events waiting behind a slide are held
+       the same way, so a drain cannot outrun the refill.
+     - ``slide_drain``, checked through records (known issue), and the
+       level pipeline unit test's drains after an anchor switch
    * - S2
      - A level created and emptied during a slide at a key better than the
        new window is released into a slot that now holds another level.

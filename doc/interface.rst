@@ -436,7 +436,8 @@ counter. Clears, rejected events and events of a stale book are stopped the
 same way, and so is every later event of the book while earlier ones wait.
 The stopped events wait in a buffer of 32 events shared by all books. Each
 applies no earlier than the cycle after its book's slide ends and before any
-later event of its book. It applies in an event ladder cycle that no started
+later event of its book, and not while its book is held back by the rule of
+section 3.2. It applies in an event ladder cycle that no started
 event uses, or in the cycle of a started event of its own book, which then
 waits behind it. Its record therefore leaves in output cycles that other
 records leave, and its latency depends on traffic. A stopped event that

@@ -387,7 +387,12 @@ started event:
 
 No head is taken in the S+2 of a start slot that the refill holds
 (``refill_sched_hold_start``), which also blocks every book at ingress in its
-start cycle, so the slot reaches the level pipeline empty.
+start cycle, so the slot reaches the level pipeline empty. No head is taken
+either while its book is held at ingress for a short ladder, a flag that is
+registered, so the head sees it a cycle late. The end of a slide can release several
+events of the book back to back, and without that hold a run of deletes
+could empty the ladder ahead of the refill, so that a record showed its side
+empty while levels remained.
 
 In the second case the head is not taken while a pass of its book is in S+4,
 because that pass may stop the book again. In the first case a replayed event

@@ -312,7 +312,10 @@ module sdw_sched
   // event takes, or in the cycle of a started event of its own book, which
   // then waits behind it. In that second case a pass of the book in S+4 could
   // stop the book again, and the replay and the started event would then
-  // both need the buffer's one push, so the head is left for later.
+  // both need the buffer's one push, so the head is left for later. A book
+  // whose ladder runs low is held at ingress, and its waiting events are held
+  // the same way, because a slide's end can release a run of them faster than
+  // the refill appends.
   logic         valid_s4;
   logic         commit_s4;
   event_t       ev_s4;
@@ -322,12 +325,14 @@ module sdw_sched
   logic         sel_valid_s2;
   book_t        sel_book_s2;
 
+  logic [NumBooks-1:0] low_q;
+
   assign replay_slot = !ordtab_sched_sel_valid_s2 ||
                        ((ordtab_sched_sel_book_s2 == wait_head_book) &&
                         !(valid_s4 && commit_s4 && (ev_s4.book == wait_head_book))) &&
                        !(append_top && (refill_op.book == wait_head_book));
   assign wait_pop = !phase_odd_q && wait_head_valid && !book_stop[wait_head_book] && replay_slot &&
-                    !hold_even_q[1] && egress_sched_replay_room;
+                    !low_q[wait_head_book] && !hold_even_q[1] && egress_sched_replay_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1276,8 +1281,10 @@ module sdw_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      low_q   <= '0;
       block_q <= '0;
     end else begin
+      low_q   <= ladder_low;
       block_q <= ladder_low | {NumBooks{wait_block}};
     end
   end
