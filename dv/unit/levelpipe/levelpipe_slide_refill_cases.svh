@@ -169,9 +169,116 @@ task automatic slide_refill_release(int book, int side);
   check_ladder(bs, "slide refill release drained");
 endtask
 
+// ---------------------------------------------------------------------------
+// Anchor switch over a refill chain that reaches the overflow store
+// ---------------------------------------------------------------------------
+// A full side prefetches its refills and holds them. Past its 32 ladder
+// levels lie a few window levels and a few overflow levels, so the chain
+// runs from window contexts into overflow contexts. Deleting the touch then
+// slides the anchor with nothing to move. The switch clears every context
+// that waits on the overflow store or ends on an overflow level, and the
+// contexts chained behind them. Counted are switches that met a cleared
+// context with a live successor of neither kind beside a head that stays.
+longint switch_chain_cuts;
+longint switch_chain_any;
+
+always @(posedge clk) begin
+  if (rst_n && u_sched.u_refill.sched_refill_switch_valid) begin
+    bit cut;
+    bit kept_head;
+    cut       = 0;
+    kept_head = 0;
+    for (int i = 0; i < u_sched.u_refill.NumContexts; i++) begin
+      if (u_sched.u_refill.ctx_active[i] &&
+          (u_sched.u_refill.ctx_side[i] == u_sched.u_refill.sched_refill_switch_side)) begin
+        switch_chain_any++;
+        if (!u_sched.u_refill.pred_alive[i] && !u_sched.u_refill.ctx_ovf_wait[i] &&
+            !u_sched.u_refill.ctx_ovf_tail[i])
+          kept_head = 1;
+        if (u_sched.u_refill.pred_alive[i] && !u_sched.u_refill.ctx_ovf_wait[i] &&
+            !u_sched.u_refill.ctx_ovf_tail[i] &&
+            (u_sched.u_refill.ctx_ovf_wait[u_sched.u_refill.ctx_pred[i]] ||
+             u_sched.u_refill.ctx_ovf_tail[u_sched.u_refill.ctx_pred[i]]))
+          cut = 1;
+      end
+    end
+    if (cut && kept_head) switch_chain_cuts++;
+    if (trace_on) begin
+      for (int i = 0; i < u_sched.u_refill.NumContexts; i++) begin
+        if (u_sched.u_refill.ctx_active[i] &&
+            (u_sched.u_refill.ctx_side[i] == u_sched.u_refill.sched_refill_switch_side))
+          $display("T%0d switch ctx %0d pred %0d/%0d alive %0d wait %0d tail %0d exh %0d entries %0d",
+                   cycle, i, u_sched.u_refill.ctx_pred_valid[i], u_sched.u_refill.ctx_pred[i],
+                   u_sched.u_refill.pred_alive[i], u_sched.u_refill.ctx_ovf_wait[i],
+                   u_sched.u_refill.ctx_ovf_tail[i], u_sched.u_refill.ctx_exhausted[i],
+                   u_sched.u_refill.ctx_entries[i]);
+      end
+    end
+  end
+end
+
+task automatic slide_refill_switch_chain(int book, int side, int window_levels, int ovf_levels,
+                                         int gap);
+  longint a;
+  longint key;
+  int     bs;
+  bs = 2 * book + side;
+  gen_clear(book);
+  wait_settled(20);
+  a = 64 * (3000 + longint'($urandom_range(200)));
+  gen_add(book, side, a + 340, 5);
+  for (int i = 0; i < 31; i++) gen_add(book, side, a + 600 + longint'(i * 40), 10 + i);
+  for (int i = 0; i < window_levels; i++) gen_add(book, side, a + 3000 + longint'(i * 4), 50 + i);
+  for (int i = 0; i < ovf_levels; i++) gen_add(book, side, a + 6000 + longint'(i * 100), 70 + i);
+  wait_settled(80);
+
+  // Ladder levels taken out one at a time, so that the refills that replace
+  // them run ahead into the levels past the ladder
+  for (int i = 0; i < gap; i++) begin
+    gen_delete(book, side, a + 1000 + longint'(i * 40), 0);
+    wait_settled(40);
+  end
+
+  // Worse slide to a + 256, which leaves every overflow level outside
+  if (trace_on) $display("T%0d switch chain case: %0d window levels, %0d overflow levels, gap %0d", cycle,
+                         window_levels, ovf_levels, gap);
+  gen_delete(book, side, a + 340, 0);
+  wait_settled(40);
+  flow_expect(u_sched.anchor_valid_q[bs] && (longint'($signed(u_sched.anchor_key_q[bs])) == a + 256),
+              $sformatf("anchor %0d after the delete, expected a + 256",
+                        longint'($signed(u_sched.anchor_key_q[bs])) - a));
+  check_ladder(bs, "switch chain");
+
+  // Best first, each delete gap cycles after the one before is taken
+  while (best_key(bs, key)) begin
+    gen_delete(book, side, key, 0);
+    wait_for_room();
+    repeat (gap) @(posedge clk);
+  end
+  wait_settled(40);
+  check_ladder(bs, "switch chain drained");
+endtask
+
+task automatic slide_refill_switch_cases();
+  switch_chain_cuts = 0;
+  switch_chain_any  = 0;
+  for (int window_levels = 0; window_levels < 10; window_levels++) begin
+    for (int ovf_levels = 1; ovf_levels < 6; ovf_levels++) begin
+      for (int gap = 0; gap < 4; gap++) begin
+        slide_refill_switch_chain(11, (window_levels + ovf_levels + gap) % 2, window_levels,
+                                  ovf_levels, gap);
+      end
+    end
+  end
+  $display("slide: switch chain cases, %0d contexts met by a switch, %0d switches cutting a chain beside a head",
+           switch_chain_any, switch_chain_cuts);
+  flow_expect(switch_chain_cuts != 0, "no switch cut a refill chain beside a head that stays");
+endtask
+
 task automatic slide_refill_cases();
   slide_refill_spill(7, 0);
   slide_refill_restore(8, 1);
   slide_refill_release(9, 1);
   slide_refill_release(10, 0);
+  slide_refill_switch_cases();
 endtask
