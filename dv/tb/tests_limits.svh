@@ -546,12 +546,89 @@ function automatic void head_random_chunk(int events);
   while (ordinary_beats.size() != 0) directed.beats.push_back(ordinary_beats.pop_front());
 endfunction
 
+// Anchor switch over a refill chain: one side of one book at a time holds its
+// touch at a + 340, 31 ladder levels from a + 600, window levels from a + 3000
+// and overflow levels from a + 6000. Ladder levels from a + 1000 are deleted
+// one at a time, so the refills that replace them run ahead into the levels
+// past the ladder. Deleting the touch then slides the anchor to a + 256 with
+// nothing to move. The state depends on timing, so the level counts, the
+// number of deletes, the side and the book are swept.
+localparam int SwitchWindowFirst = 5;
+localparam int SwitchWindowLast  = 10;
+localparam int SwitchOvfFirst    = 2;
+localparam int SwitchOvfLast     = 6;
+localparam int SwitchDeletesLast = 4;
+
+// A switch counts when it meets a context of neither overflow kind chained
+// behind one that waits on the overflow store or ends on an overflow level,
+// beside a head of neither kind on the same side
+bit     switch_monitor_on = 1'b0;
+longint switch_chain_cuts = 0;
+string  switch_case_name  = "";
+
+always @(posedge clk) begin
+  bit cut;
+  bit kept_head;
+  if (rst_n && switch_monitor_on && dut.u_sched.u_refill.sched_refill_switch_valid) begin
+    cut       = 1'b0;
+    kept_head = 1'b0;
+    for (int i = 0; i < dut.u_sched.u_refill.NumContexts; i++) begin
+      if (dut.u_sched.u_refill.ctx_active[i] &&
+          dut.u_sched.u_refill.ctx_side[i] == dut.u_sched.u_refill.sched_refill_switch_side &&
+          !dut.u_sched.u_refill.ctx_ovf_wait[i] && !dut.u_sched.u_refill.ctx_ovf_tail[i]) begin
+        if (!dut.u_sched.u_refill.pred_alive[i]) kept_head = 1'b1;
+        else if (dut.u_sched.u_refill.ctx_ovf_wait[dut.u_sched.u_refill.ctx_pred[i]] ||
+                 dut.u_sched.u_refill.ctx_ovf_tail[dut.u_sched.u_refill.ctx_pred[i]])
+          cut = 1'b1;
+      end
+    end
+    if (cut && kept_head) begin
+      switch_chain_cuts++;
+      $display("INFO refill_head_switch: switch at cycle %0d (time %0t) cut a chain beside a head, %s", cycle,
+               $realtime, switch_case_name);
+    end
+  end
+end
+
+task automatic switch_quiet(int extra);
+  while (!(source_empty() && !offer_active && scoreboard.outstanding() == 0)) @(posedge clk);
+  repeat (extra) @(posedge clk);
+endtask
+
+task automatic switch_case(int book, int side, int window_levels, int ovf_levels, int deletes);
+  longint a = flow_anchor(book, side);
+  longint anchor;
+
+  switch_case_name = $sformatf("book %0d side %0d, %0d window levels, %0d overflow levels, %0d deletes", book,
+                               side, window_levels, ovf_levels, deletes);
+  key_add(book, side, 0, a + 340, 5);
+  for (int i = 0; i < 31; i++) key_add(book, side, 1 + i, a + 600 + 40 * i, 10 + i);
+  for (int i = 0; i < window_levels; i++) key_add(book, side, 40 + i, a + 3000 + 4 * i, 50 + i);
+  for (int i = 0; i < ovf_levels; i++) key_add(book, side, 60 + i, a + 6000 + 100 * i, 70 + i);
+  switch_quiet(80);
+
+  // Ladder levels at a + 1000 + 40 i
+  for (int i = 0; i < deletes; i++) begin
+    key_delete(book, side, 11 + i);
+    switch_quiet(40);
+  end
+
+  key_delete(book, side, 0);
+  switch_quiet(40);
+  if (sdw_model_anchor(book, side, anchor) == 0 || anchor != a + 256)
+    fail($sformatf("%s: model anchor a + %0d after the touch delete, expected a + 256", switch_case_name,
+                   anchor - a));
+  sc_clear(book);
+  switch_quiet(8);
+endtask
+
 task automatic test_refill_head_switch(longint cycles);
   string          test = "refill_head_switch";
   int             books[$];
   longint         none[$];
   longint         start;
   int             chunks = 0;
+  int             switch_cases = 0;
 
   flow_begin();
   check_stalls             = 1'b0;
@@ -597,6 +674,26 @@ task automatic test_refill_head_switch(longint cycles);
       fail($sformatf("timed round %0d left stale books 0x%04h in the model", idle, model_stale_bits()));
     for (int b = 0; b < NumBooks; b++) sc_clear(b);
   end
+
+  // Anchor switch sweep, one case at a time over the books in turn
+  switch_chain_cuts = 0;
+  switch_monitor_on = 1'b1;
+  pace              = PaceBurst;
+  for (int window_levels = SwitchWindowFirst; window_levels <= SwitchWindowLast; window_levels++) begin
+    for (int ovf_levels = SwitchOvfFirst; ovf_levels <= SwitchOvfLast; ovf_levels++) begin
+      for (int deletes = 0; deletes <= SwitchDeletesLast; deletes++) begin
+        for (int side = 0; side < 2; side++) begin
+          switch_case((switch_cases / 2) % NumBooks, side, window_levels, ovf_levels, deletes);
+          switch_cases++;
+        end
+      end
+    end
+  end
+  switch_case_name = "random traffic";
+  window_phase(test, $sformatf("%0d anchor switch cases", switch_cases));
+  $display("INFO %s: %0d switches in %0d cases cut a refill chain beside a head", test, switch_chain_cuts,
+           switch_cases);
+  if (switch_chain_cuts == 0) fail("no anchor switch cut a refill chain beside a head that stays");
 
   // Random: input gaps of 0 to 3 cycles
   pace = PaceRandom;
