@@ -253,10 +253,12 @@ out_room_replay     53    Stopping books whose events replay as      Walks equal
 key_extremes        54    Levels at both ends of the 32-bit price    Latency limit, slide budget,
                           range on both sides, slides across it,     registers after every phase,
                           walks, random traffic near both ends       snapshots
-refill_head_switch  55    Deletes of the best levels with refills    Registers, snapshots,
-                          searching the overflow store, a slide      held-off cycles printed
-                          that moves nothing and an add at once,
-                          then 250,000 cycles of random traffic
+refill_head_switch  55    Deletes of the best levels with refills    Registers, snapshots, at
+                          searching the overflow store, a slide      least one anchor switch that
+                          that moves nothing and an add at once,     cuts a refill chain beside a
+                          300 slides that move nothing over refill   head, switch count and
+                          chains running past the ladder, then       held-off cycles printed
+                          250,000 cycles of random traffic
 ingress_held_start  56    One-bank price-changing modifies and       Latency limit, no slide,
                           ladder deletes, beats in bursts with       held-off cycles and refill
                           random gaps                                time printed
@@ -735,20 +737,32 @@ key_extremes        Book 1 from reset, one event every 2 cycles: asks at
                     takes 3,000 random events within 120 ticks of both ends
 refill_head_switch  One side of every book holds its touch at 340, levels at
                     500, 505 and 508, 30 levels from 600, 0 to 3 levels from
-                    3,000 and 8 from 6,000 in the overflow store. The four
-                    best are deleted, the fourth sliding the anchor to 256
-                    with nothing to move, and an add at 590, 300, 4,300, 700
-                    or 6,050 follows at once, back to back in one pass and
-                    with random input gaps and 0 to 3 other beats between the
+                    3,000 and 8 from 6,000 in the overflow store. The four best
+                    are deleted, the fourth sliding the anchor to 256 with
+                    nothing to move, and an add at 590, 300, 4,300, 700 or
+                    6,050 follows at once, back to back in one pass and with
+                    random input gaps and 0 to 3 other beats between the
                     deletes in the next. Six timed rounds then send the first
                     three deletes of one book back to back, wait 0 to 5 idle
                     cycles, and send the fourth delete and the add back to
-                    back. The random part trades near the touches of books 0
-                    to 11 while books 12 to 15 move their mid 40 ticks at a
-                    time and cancel the levels it passes, with 36 levels 4
-                    ticks apart and six levels 3,600 to 5,200 ticks out per
-                    side. Each step of a walking book goes out as one run of
-                    beats
+                    back. A sweep then builds one side of one book at a time,
+                    the books in turn and both sides: the touch at 340, 31
+                    levels 40 ticks apart from 600, 5 to 10 levels 4 ticks
+                    apart from 3,000 and 2 to 6 overflow levels 100 ticks apart
+                    from 6,000, one order each. After the input drains, 0 to 4
+                    ladder levels from 1,000 are deleted one at a time, each
+                    followed by a drain, and the touch delete then slides the
+                    anchor to 256 with nothing to move. A switch counts when a
+                    refill context of its side that neither waits on the
+                    overflow store nor ends on an overflow level has a live
+                    predecessor of either kind, and another context of the side
+                    of neither kind is a head. The test fails when no switch of
+                    the sweep counts. The random part trades near the touches
+                    of books 0 to 11 while books 12 to 15 move their mid 40
+                    ticks at a time and cancel the levels it passes, with 36
+                    levels 4 ticks apart and six levels 3,600 to 5,200 ticks
+                    out per side. Each step of a walking book goes out as one
+                    run of beats
 ingress_held_start  Books 0 to 7 as in ``stop_bank_modify``, with a ladder
                     delete every 16 slots. Books 8 to 15 hold 50 levels on odd
                     keys and lose their best level every 8 slots. Five rounds
