@@ -260,6 +260,10 @@ refill_head_switch  55    Deletes of the best levels with refills    Registers, 
 ingress_held_start  56    One-bank price-changing modifies and       Latency limit, no slide,
                           ladder deletes, beats in bursts with       held-off cycles and refill
                           random gaps                                time printed
+switch_drain        64    Sides drained at one book's full rate      Latency limit, slide checks,
+                          after their touch goes and the anchor      section 3.9, the model leaves
+                          switches with nothing to move, 3,200       levels only past the window
+                          cases                                      as often as intended
 ==================  ====  =========================================  ==============================
 
 Tests 35 to 40 were written for the held writes and deferred changes of an
@@ -557,16 +561,17 @@ leaves zero.
 Window and Overflow Cases
 -------------------------
 
-The tests ``empty_ladder``, ``window_empty``, ``modify_window`` and
-``deep_refill`` are directed and run in phases. Each phase offers its events
-one every 2 cycles, waits until every record has been compared, and then
-compares every register the model predicts, OVF_LEVEL and CNT_SLIDE among
-them. The last phase deletes every order, best first on each side, so every
-level shows as the touch in a record. Every case side sets its anchor *A*
-with its first level at *A* + 340. Each test ends with the model showing no
-stale book and no error, or its cases did not do what they were written for,
-and prints how many records differed from the model, how many were late and
-for how many cycles a ladder stood empty above remaining levels.
+The tests ``empty_ladder``, ``window_empty``, ``modify_window``,
+``deep_refill`` and ``switch_drain`` are directed and run in phases. Each
+phase offers its events one every 2 cycles, waits until every record has
+been compared, and then compares every register the model predicts,
+OVF_LEVEL and CNT_SLIDE among them. The last phase deletes every order,
+best first on each side, so every level shows as the touch in a record.
+Every case side sets its anchor *A* with its first level at *A* + 340. Each
+test ends with the model showing no stale book and no error, or its cases
+did not do what they were written for, and prints how many records differed
+from the model, how many were late and for how many cycles a ladder stood
+empty above remaining levels.
 
 The cases are given in the table below. Keys are offsets from *A*, and a key
 above *A* + 4,095 lies beyond the window.
@@ -602,6 +607,18 @@ deep_refill     30 window levels 3 keys apart and 30 levels from 4,100 on, or
                 execute, with a partial execute before every third in one
                 variant. Books 0 to 3 are drained one at a time, books 4 and 5
                 together, and the six cases hold 200 overflow levels
+switch_drain    A touch at 340, 31 levels from 600 spaced 40 apart, 2 to 6
+                levels from 3,000 spaced 4 apart, 1 to 5 levels spaced 100
+                apart from 6,000 or, in the far cases, from 7,000, and in half
+                of the cases 8 levels from 12,000. Each delete of 0 to 3
+                levels from 1,000 waits for a quiet block, then the touch
+                goes, which slides the anchor to 256 with nothing to move. The
+                side is drained best first one book at a time, one delete
+                every 2 to 5 cycles. The slide at the jump to 3,000 restores
+                the levels from 6,000, whereas the far cases keep them past
+                the window until the last window level goes. Every
+                combination makes 3,200 cases in 200 rounds of 16 books, and
+                each round ends with every order deleted
 ==============  ===============================================================
 
 Stopped Books

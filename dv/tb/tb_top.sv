@@ -1119,6 +1119,7 @@ module tb_top;
       "undefined_side_refill": test_undefined_side_refill();
       "bank_modify_rounds":    test_bank_modify_rounds();
       "hold_release_order":    test_hold_release_order();
+      "switch_drain":          test_switch_drain();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -434,3 +434,195 @@ task automatic test_deep_refill();
   slide_test_end();
   window_summary(test);
 endtask
+
+// -----------------------------------------------------------------------------
+// Drain after an anchor switch
+// -----------------------------------------------------------------------------
+// A side holds its touch at 340, 31 levels from 600 spaced 40 apart, 2 to 6
+// window levels from 3,000 spaced 4 apart and 1 to 5 levels spaced 100 apart
+// past the window. Up to three levels from 1,000 go first, one at a time on a
+// quiet block. The touch then goes, which switches the anchor to 256 with
+// nothing to move, and the side is drained best first at one book's full rate
+// with 0 to 3 extra idle cycles between deletes. The anchor follows the touch,
+// and the jump to 3,000 moves it to 2,624. Deep levels from 6,000 are restored
+// by that slide, while deep levels from 7,000 stay past the window until the
+// last window level goes and the side slides to its first overflow level.
+// Half of the cases add 8 levels from 12,000, which keep the book's deletes
+// coming while the events stopped by those slides apply, and which the side
+// slides to once the levels before them are gone.
+import "DPI-C" function void sdw_model_level(input int book, input int side, input int index,
+                                             output int price, output int unsigned qty,
+                                             output int unsigned count);
+
+localparam int SwitchCases = 3200;
+
+typedef struct {
+  int book;
+  int side;
+  int window_levels;
+  int deep_levels;
+  int tail_levels;
+  int gap;
+  int early;
+  bit far;
+} switch_case_t;
+
+int     switch_side[NumBooks];
+bit     switch_watch = 1'b0;
+longint switch_emptied;
+longint switch_restored;
+
+function automatic switch_case_t switch_case(int index);
+  switch_case_t item;
+  int           round = index / NumBooks;
+  item.book          = (index + round) % NumBooks;
+  item.side          = index % 2;
+  item.gap           = (index / 2) % 4;
+  item.window_levels = 2 + (index / 8) % 5;
+  item.deep_levels   = 1 + (index / 40) % 5;
+  item.early         = (index / 200) % 4;
+  item.far           = (index / 800) % 2 != 0;
+  item.tail_levels   = (index / 1600) % 2 != 0 ? 8 : 0;
+  return item;
+endfunction
+
+function automatic void switch_build(switch_case_t item);
+  longint a    = case_anchor(item.book, item.side);
+  longint deep = item.far ? 7000 : 6000;
+  key_add(item.book, item.side, 0, a + 340, 7);
+  for (int i = 0; i < 31; i++) key_add(item.book, item.side, 1 + i, a + 600 + 40 * i, 10 + i);
+  for (int i = 0; i < item.window_levels; i++) key_add(item.book, item.side, 100 + i, a + 3000 + 4 * i, 50 + i);
+  for (int i = 0; i < item.deep_levels; i++) key_add(item.book, item.side, 200 + i, a + deep + 100 * i, 70 + i);
+  for (int i = 0; i < item.tail_levels; i++) key_add(item.book, item.side, 300 + i, a + 12_000 + 100 * i, 80 + i);
+  key_add(item.book, 1 - item.side, 0, case_anchor(item.book, 1 - item.side) + 340, 9);
+endfunction
+
+// Best first, without the touch and the levels deleted early
+function automatic void switch_drain_side(switch_case_t item);
+  for (int i = 0; i < 31; i++) if (i < 10 || i >= 10 + item.early) key_delete(item.book, item.side, 1 + i);
+  for (int i = 0; i < item.window_levels; i++) key_delete(item.book, item.side, 100 + i);
+  for (int i = 0; i < item.deep_levels; i++) key_delete(item.book, item.side, 200 + i);
+  for (int i = 0; i < item.tail_levels; i++) key_delete(item.book, item.side, 300 + i);
+endfunction
+
+// Side left with levels, every one past the window as it stood before the
+// event the model applied last
+function automatic bit switch_past_window(int book, int side);
+  int          price;
+  int unsigned qty;
+  int unsigned count;
+  int          levels;
+  longint      from_anchor;
+  longint      to_anchor;
+  longint      anchor;
+  if (sdw_model_level_count(book, side) == 0) return 1'b0;
+  sdw_model_level(book, side, 0, price, qty, count);
+  if (sdw_model_last_slide(side, levels, from_anchor, to_anchor) != 0) anchor = from_anchor;
+  else void'(sdw_model_anchor(book, side, anchor));
+  return key_of(side, price) > anchor + WindowKeys - 1;
+endfunction
+
+// The model applies each event in the cycle its beat is accepted, so the
+// falling edge after it sees that event's result
+task automatic switch_watch_deletes();
+  longint seen = events_accepted;
+  int     levels;
+  longint from_anchor;
+  longint to_anchor;
+  while (switch_watch) begin
+    @(negedge clk);
+    if (events_accepted == seen) continue;
+    seen = events_accepted;
+    for (int book = 0; book < NumBooks; book++) begin
+      int side = switch_side[book];
+      if (side < 0 || scoreboard.pending[book].size() == 0) continue;
+      if (scoreboard.pending[book][$].index != seen - 1) continue;
+      if (scoreboard.pending[book][$].event_beat[2:0] != EvDelete) continue;
+      if (switch_past_window(book, side)) switch_emptied++;
+      if (sdw_model_last_slide(side, levels, from_anchor, to_anchor) != 0 && levels > 0) switch_restored++;
+    end
+  end
+endtask
+
+task automatic test_switch_drain();
+  string        test = "switch_drain";
+  switch_case_t cases[$];
+  switch_case_t item;
+  longint       anchor;
+  int           emptied_intended = 0;
+  bit           early_left;
+
+  slide_test_begin();
+  switch_emptied  = 0;
+  switch_restored = 0;
+  for (int book = 0; book < NumBooks; book++) switch_side[book] = -1;
+  switch_watch = 1'b1;
+  fork
+    switch_watch_deletes();
+  join_none
+
+  for (int round = 0; round * NumBooks < SwitchCases; round++) begin
+    cases.delete();
+    for (int book = 0; book < NumBooks; book++) switch_side[book] = -1;
+    for (int index = round * NumBooks; index < (round + 1) * NumBooks && index < SwitchCases; index++) begin
+      item = switch_case(index);
+      cases.push_back(item);
+      switch_side[item.book] = item.side;
+      emptied_intended += int'(item.far) + int'(item.tail_levels != 0);
+    end
+
+    // Build
+    foreach (cases[i]) switch_build(cases[i]);
+    interleave_books();
+    if (round == 0) restart(SourceDirected, 0, 0, 0);
+    window_phase(test, $sformatf("round %0d: sides built", round));
+    foreach (cases[i])
+      if (sdw_model_ovf_levels(cases[i].book, cases[i].side) != cases[i].deep_levels + cases[i].tail_levels)
+        fail($sformatf("book %0d side %0d holds %0d overflow levels after the build, %0d intended", cases[i].book,
+                       cases[i].side, sdw_model_ovf_levels(cases[i].book, cases[i].side),
+                       cases[i].deep_levels + cases[i].tail_levels));
+
+    // Early deletes
+    for (int step = 0; step < 3; step++) begin
+      early_left = 1'b0;
+      foreach (cases[i]) begin
+        if (cases[i].early <= step) continue;
+        key_delete(cases[i].book, cases[i].side, 11 + step);
+        early_left = 1'b1;
+      end
+      if (!early_left) break;
+      interleave_books();
+      window_phase(test, $sformatf("round %0d: early delete %0d", round, step + 1));
+    end
+
+    // Anchor switch
+    foreach (cases[i]) key_delete(cases[i].book, cases[i].side, 0);
+    interleave_books();
+    window_phase(test, $sformatf("round %0d: touches deleted", round));
+    foreach (cases[i]) begin
+      if (sdw_model_anchor(cases[i].book, cases[i].side, anchor) == 0 ||
+          anchor != case_anchor(cases[i].book, cases[i].side) + 256)
+        fail($sformatf("book %0d side %0d has model anchor %0d after its touch went, A + 256 intended",
+                       cases[i].book, cases[i].side, anchor));
+    end
+
+    // Drain one book at a time
+    foreach (cases[i]) begin
+      switch_drain_side(cases[i]);
+      spaced_take(1 + cases[i].gap);
+    end
+    spaced_play();
+    foreach (cases[i]) sc_drain(cases[i].book);
+    interleave_books();
+    window_phase(test, $sformatf("round %0d: drained best first, then the other sides", round));
+  end
+
+  switch_watch = 1'b0;
+  slide_test_end();
+  $display("INFO %s: %0d cases, %0d deletes left levels only past the window (%0d intended), %0d deletes slid levels in, %0d stopped records",
+           test, SwitchCases, switch_emptied, emptied_intended, switch_restored, scoreboard.count_stopped());
+  if (switch_emptied != emptied_intended)
+    fail($sformatf("%0d deletes left a side with levels only past its window, %0d intended", switch_emptied,
+                   emptied_intended));
+  window_summary(test);
+endtask
