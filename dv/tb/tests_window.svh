@@ -472,7 +472,7 @@ bit     switch_watch = 1'b0;
 longint switch_emptied;
 longint switch_restored;
 
-function automatic switch_case_t switch_case(int index);
+function automatic switch_case_t switch_drain_case(int index);
   switch_case_t item;
   int           round = index / NumBooks;
   item.book          = (index + round) % NumBooks;
@@ -565,7 +565,7 @@ task automatic test_switch_drain();
     cases.delete();
     for (int book = 0; book < NumBooks; book++) switch_side[book] = -1;
     for (int index = round * NumBooks; index < (round + 1) * NumBooks && index < SwitchCases; index++) begin
-      item = switch_case(index);
+      item = switch_drain_case(index);
       cases.push_back(item);
       switch_side[item.book] = item.side;
       emptied_intended += int'(item.far) + int'(item.tail_levels != 0);
