@@ -320,21 +320,19 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        then. The new path from the input beat's book field through the start
        choice to the ready flop has not been synthesized.
    * - K55
-     - Three tests do not show that they reach their case.
-     - ``refill_head_switch`` (seed 55) passes but never reached a refill
-       chain of three contexts whose anchor switch left two heads. With the
-       switch mend taken out it also passed at seeds 55, 101 to 104 and 201 to
-       216, and 66 variants of a ``levelpipe`` case reached at most two
-       contexts. The mend, which clears every context chained behind a cleared
-       one in the same cycle, and the claim that a read issued in a context's
-       kill cycle cannot return into a new context, rest on reading the RTL.
-       ``hold_release_order`` (seed 63) reached the release-order fault only
+     - Three tests check less than their case suggests, and one claim rests
+       on reading the RTL.
+     - ``hold_release_order`` (seed 63) reached the release-order fault only
        through the undefined-type refill stall, which is mended, and hold-back
        cannot be seen at the ports, so the test no longer shows that a release
        happens. The ``ingress`` unit test covers the start order by driving
        the hold-back input. ``out_room_replay`` and ``refill_head_switch`` run
        with output backpressure, so they print latency, held-off input and
        refill time without failing on them, and their slide checks are off.
+       A level read issued in a refill context's kill cycle returns in the
+       next cycle, when a new context can at most be issued and its issue
+       loads every slot, so the read reaches no level of the new context.
+       This was read in the RTL and is not checked by an assertion.
    * - K56
      - OVF_LEVEL's high water takes a record's counts 2 cycles late.
      - The high water is sampled in S+7 and registered at the end of S+8, so a
