@@ -68,7 +68,13 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        held back while its refills search the overflow store. ``stop_sweep``
        (seed 50) refills after a full execute in 13 cycles, and the
        ``levelpipe`` unit test measures up to 14 cycles in its ovf_tail cases.
-       This is the third attempt at the figure.
+       ``switch_drain`` (seed 64) drains 3,200 sides at one book's full rate
+       after an anchor switch, through the overflow store. Every record is
+       exact, but 17,856 deletes left level 32 missing for more than 8 cycles
+       (up to 203), the input was held off for 1,531 cycles with a beat
+       offered, and 24 records of books that were not stopped came up to 15
+       cycles after acceptance while other books slid. This is the third
+       attempt at the figure.
    * - K3
      - A snapshot walk has no time limit.
      - The walk holds no book. It reads in cycles that events, refills and

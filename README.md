@@ -82,7 +82,7 @@ minutes, of which `make test` took 6 and `make mutants` 4.
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
 compared bit for bit with the C reference model, and every record of every
-top-level test equals it. Twenty-four top-level tests fail on figures and are
+top-level test equals it. Twenty-five top-level tests fail on figures and are
 reported as known failures (`dv/tb/known_failures`, listed in
 `doc/known_issues.rst`). Such a test counts as known only while it has no
 record mismatch, no other failed check and no checker stop. The main open
