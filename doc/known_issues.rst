@@ -231,8 +231,8 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        cycles) fail on the 24-cycle budget when several slides share the
        engine's ports, and ``stop_port_share`` (up to 40 cycles) when every
        other book sends price-changing modifies (K47). ``deep_refill``,
-       ``stop_sweep`` and ``key_extremes`` fail on refill time and hold-back
-       (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
+       ``stop_sweep``, ``key_extremes`` and ``switch_drain`` fail on refill
+       time and hold-back (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
        and ``bank_modify_rounds`` on held starts and one-bank refills (K7),
        ``stop_fast`` on K44, ``modify_wrap_next`` on K53, and
        ``stop_empty_reset`` on 7 held-off cycles.
