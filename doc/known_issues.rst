@@ -326,7 +326,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        then. The new path from the input beat's book field through the start
        choice to the ready flop has not been synthesized.
    * - K55
-     - Three tests check less than their case suggests, and one claim rests
+     - Some tests check less than their case suggests, and one claim rests
        on reading the RTL.
      - ``hold_release_order`` (seed 63) reached the release-order fault only
        through the undefined-type refill stall, which is mended, and hold-back
@@ -338,7 +338,12 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        A level read issued in a refill context's kill cycle returns in the
        next cycle, when a new context can at most be issued and its issue
        loads every slot, so the read reaches no level of the new context.
-       This was read in the RTL and is not checked by an assertion.
+       This was read in the RTL and is not checked by an assertion. The
+       scoreboard takes every worse slide of a book that has held an
+       overflow level since its last clear as possibly moving levels, because
+       the block decides that from a lower bound it does not expose, and it
+       gives the events behind such a slide no latency bound. In
+       ``switch_drain`` that leaves 113,800 of 281,600 events without one.
    * - K56
      - OVF_LEVEL's high water takes a record's counts 2 cycles late.
      - The high water is sampled in S+7 and registered at the end of S+8, so a
