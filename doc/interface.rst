@@ -681,7 +681,7 @@ Offset    Name             Type  Description
 0x010     ERR_STATUS       W1C   Sticky error bits, bit *n* as in section 7
 0x014     IRQ_ENABLE       RW    [11:1] error bits, [16] any stale book
 0x018     IRQ_STATUS       RO    ERR_STATUS & IRQ_ENABLE, [16] stale & enable
-0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every CNT_ register.
+0x01C     COUNTER_CLEAR    WO    Write 1 to bit 0 to zero every ``CNT_*`` register.
                                  SCRUB_STATUS is not cleared.
 0x020     SNAP_CTRL        RW    [3:0] book, [8] start (reads 0)
 0x024     SNAP_STATUS      RO    [0] busy, [7:4] book of the last walk
