@@ -86,20 +86,21 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        record was delayed.
    * - K4
      - The whole block misses the 400 MHz clock in synthesis.
-     - ``make synth`` completed for the first time, on the design as it stood
-       before this round's fixes. It synthesizes each unit alone, the refill
-       context apart from the scheduler, and times the joined netlist at the
-       ASAP7 slow corner: 1,797,790 cells, 182,090 flops, 1,176 RAM macros and
-       912,184 um². The worst flop-to-flop slack is -2,293.0 ps, from the
-       registered side of the level store's S+5 result (``a_side_s5``) into
-       the returned-level registers of every refill context. The worst path
-       into a macro is -16,245.2 ps, from a refill context's slot key to a
-       level store read address. Paths at macro pins are timed before any
-       buffering, so that figure is pessimistic, but both paths run through
-       the refill contexts' multiplexers and need an RTL change. Inputs to
-       flops have +882.7 ps and flops to outputs +830.6 ps. The design with
-       this round's fixes has not been synthesized, and ``make pnr`` does not
-       exist yet. This item has had more than two attempts.
+     - ``make synth`` synthesizes each unit alone, the refill context apart
+       from the scheduler, and times the joined netlist at the ASAP7 slow
+       corner. On the current design it gives 1,791,726 cells, 182,102
+       flops, 1,176 RAM macros and 911,747 um². The worst flop-to-flop slack
+       is -2,564.8 ps, from the registered side of the level store's S+5
+       result (``a_side_s5``) into the returned-level registers of every
+       refill context. The worst path into a macro is -16,748.4 ps, from a
+       refill context's slot key to a level store read address, and the worst
+       path out of a macro -2,439.1 ps, from a leaf bitmap word into the same
+       refill registers. Paths at macro pins are timed before any buffering,
+       so those figures are pessimistic, but all three run through the refill
+       contexts' multiplexers and need an RTL change. Inputs to flops have
+       +939.7 ps and flops to outputs +858.5 ps. The first run, on the
+       design of the previous round, failed on the same paths. ``make pnr``
+       does not exist yet. This item has had more than two attempts.
    * - K5
      - Coverage and formal proofs are not built, and two mutants are waived
        without a decided proof.

@@ -112,22 +112,20 @@ full input rate their backlog holds the input off and delays other books
 | Wait of a refill read or overflow search                      | bounded           | at most 15 cycles, asserted in every test |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, `stop_snapshot`) |
 
-`make synth` of the whole block completed for the first time, on the design
-as it stood before this round's fixes. It synthesizes each unit alone and
-times the joined netlist at the ASAP7 slow corner. The result is given in
-the table below.
+`make synth` synthesizes each unit alone and times the joined netlist at the
+ASAP7 slow corner. The result for the current design is given in the table
+below.
 
 | Result                              | Target      | Measured                                   |
 |-------------------------------------|-------------|--------------------------------------------|
-| Cells, flops, RAM macros            | none stated | 1,797,790, 182,090, 1,176                  |
-| Area                                | none stated | 912,184 um²                                |
-| Worst setup slack, flop to flop     | 0 ps or more | -2,293.0 ps, level store result into the refill contexts (K4) |
-| Worst setup slack, into a RAM macro | 0 ps or more | -16,245.2 ps, refill context key to a level store read address (K4) |
-| Worst setup slack, inputs and outputs | 0 ps or more | +882.7 ps and +830.6 ps                  |
+| Cells, flops, RAM macros            | none stated | 1,791,726, 182,102, 1,176                  |
+| Area                                | none stated | 911,747 um²                                |
+| Worst setup slack, flop to flop     | 0 ps or more | -2,564.8 ps, level store result into the refill contexts (K4) |
+| Worst setup slack, into a RAM macro | 0 ps or more | -16,748.4 ps, refill context key to a level store read address (K4) |
+| Worst setup slack, inputs and outputs | 0 ps or more | +939.7 ps and +858.5 ps                  |
 
 Paths that end on RAM macro pins are listed apart by `syn/report.sh`,
 because synthesis does not buffer them, and they are timed only after
-placement, which is not built yet. The design with this round's fixes has
-not been synthesized. Coverage and formal proofs are not built. `make
-mutants` kills or waives every row of the mutant table, with M12 and M26
-waived as equivalent by argument and their proofs undecided (K5).
+placement, which is not built yet. Coverage and formal proofs are not built.
+`make mutants` kills or waives every row of the mutant table, with M12 and
+M26 waived as equivalent by argument and their proofs undecided (K5).
