@@ -234,8 +234,9 @@ its fix and the test or run that covers it.
        book has committed.
      - Medium
      - Locations are decided in S+3, so the first overflow change returns in
-       S+5. The second change of a modify is a known issue.
-     - ``errors``, ``ovf_fill`` (known issue for the second change)
+       S+5. The error of a modify's second change is decided in the store's
+       stage 0 and flagged in S+5.
+     - ``errors``, ``ovf_fill``, ``modify_wrap_next``, ``deep_modify_next``
    * - A8
      - The snapshot walk can see its book quiet while an event of the book
        is being started.

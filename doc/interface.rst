@@ -497,14 +497,6 @@ raised them and to every later event of the book, in the order of acceptance.
 An event stopped by its book's slide is checked against the book's stale state
 when it applies, so an error found while it waited drops it.
 
-A modify whose two changes both lie deeper than the window finds a wrap or a
-full overflow store only after the next start slot has passed its ladder
-cycle. The book's next event, when it is not a clear and reaches the ladder
-2 cycles after the modify, therefore waits in the buffer of section 5.7 and
-applies as a stopped event does, after the modify's result is known. Its
-latency then depends on traffic, and so does that of the later events of the
-book that wait behind it.
-
 Epoch Reuse
 -----------
 

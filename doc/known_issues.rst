@@ -235,8 +235,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        ``stop_sweep``, ``key_extremes`` and ``switch_drain`` fail on refill
        time and hold-back (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
        and ``bank_modify_rounds`` on held starts and one-bank refills (K7),
-       ``stop_fast`` on K44, ``modify_wrap_next`` on K53, and
-       ``stop_empty_reset`` on 7 held-off cycles.
+       ``stop_fast`` on K44, and ``stop_empty_reset`` on 7 held-off cycles.
    * - K25
      - The FIFO's handling of a push while full and a pop while empty is
        checked only in one build of its unit test.
@@ -305,18 +304,6 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        ``sdw_sched_refill.sv`` (1,023) and ``sdw_sched_refill_ctx.sv``
        (1,019) should be split, and the RTL (13,200 lines without checkers)
        is above the 7,000 to 9,000 lines the requirements expect.
-   * - K53
-     - The event right behind a modify whose second change lies deeper than
-       the window waits in the wait buffer.
-     - The second change's result returns in S+6, after the next event's
-       ladder pass, so the book's next event (other than a clear) is stopped
-       when it meets such a modify and applies after it, checking the stale
-       flag then. It is therefore dropped when the modify wrapped a quantity
-       or found the store full, but its record and those of later events of
-       its book miss the 10-cycle target when the next start slots are taken.
-       ``modify_wrap_next`` (seed 58) has records at 12 and 13 cycles, and a
-       scratch run with another book in every start slot gave 37 cycles and up
-       to 181 for a following burst.
    * - K54
      - Start rules at ingress leave three costs.
      - A start slot held for a refill whose two cycles begin in an even cycle refuses that cycle's start after ``s_axis_tready`` was raised, so a beat accepted then starts later than 2 cycles after acceptance. The table of Flow Control allows this. Each beat released from the hold buffer costs one
@@ -417,8 +404,8 @@ The table below lists the closed items and what closed them.
    * - K15
      - An event starting 2 cycles behind a modify whose second change wraps a
        quantity or finds the overflow store full was applied.
-     - Such an event now waits in the wait buffer and checks the stale flag
-       when it applies (``modify_wrap_next`` records exact, latency in K53).
+     - The overflow store flags the second change's error in S+5, and the
+       event is dropped in S+3 (``modify_wrap_next``, ``deep_modify_next``).
    * - K50
      - A clear right after a spill that lost levels left ERR_OVF_FULL unset.
      - The slide that loses a level now raises ERR_OVF_FULL and counts

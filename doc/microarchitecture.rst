@@ -29,6 +29,7 @@ ladder_sched_result_s4          S+4         Tops, change results, status
 sched_deep_a/b_*_s4             S+4         Store accesses of the two changes
 sched_ovf_op                    S+3, S+4    Overflow change of the event
 ovf_sched_result                S+5, S+6    Overflow level after the change
+ovf_sched_early_error           S+5         Error of the second change
 sched_egress_done_s6            S+6 to S+9  Completed event for the record
 ==============================  ==========  ==================================
 
@@ -419,15 +420,15 @@ and raises no error. A clear clears the stale flag.
 
 A modify whose two changes both belong to the overflow store gets its second
 result in S+6, while the next event of its book may already be in S+3 in the
-modify's S+5. That event, unless it is a clear, is pushed into the wait buffer
-in S+3 like an event of a stopped book, and it re-checks the stale flag when
-it replays. Holding that event keeps the latency of every event of other
-books, and the replay path already exists for stopped books. Later events of
-the held event's book wait behind it and replay in free start slots or in
-their own book's start slots, so under full-rate traffic their records are
-late until a start slot is free. Cancelling the event's effects in S+4 instead
-would have to undo its ladder write-back, its store and overflow writes, its
-refill updates and its slide decision.
+modify's S+5. The overflow store therefore decides the second change's wrap
+or full store in its stage 0, in S+4, and registers the outcome as
+``ovf_sched_early_error``. Stage 0 sees the array without the first change,
+which is an update of another key that removes at most its own entry, so the
+store takes that removal from stage 1 when it checks for a free entry. The
+next event of the book is dropped in S+3 from the flag as from a first-change
+error, and the stale flag follows from the result in S+6. The store's checker
+asserts that the flag matches the result wherever the op ahead cannot move
+the outcome.
 
 The scheduler checker asserts that no event of a stopped book passes S+3,
 and so changes no ladder, store or counter while its book's slide runs, and

@@ -10,6 +10,7 @@ module sdw_ovf
     input  logic                    sched_ovf_op_valid,
     input  ovf_op_t                 sched_ovf_op,
     output ovf_result_t             ovf_sched_result,
+    output logic                    ovf_sched_early_error,
     output logic        [OvfIdxW:0] ovf_regs_occupancy,
     output logic        [OvfIdxW:0] ovf_regs_high_water
 );
@@ -171,6 +172,40 @@ module sdw_ovf
   end
 
   // ---------------------------------------------------------------------------
+  // Early error of an update, stage 0
+  // ---------------------------------------------------------------------------
+  // The error is registered a cycle ahead of the result, so that the
+  // scheduler can drop the next event of a modify's book. It is exact when the
+  // op in stage 1 is an update of another key that creates no level, as the
+  // first change of a modify is, so only that op's removal is taken into
+  // account.
+  logic              early_found_s0;
+  logic [SumW-1:0]   early_sum_s0;
+  logic              early_wrap_s0;
+  logic              early_full_s0;
+  logic              early_error_s0;
+  logic              frees_entry;
+
+  always_comb begin
+    early_found_s0 = |(match_s0 & entry_valid_q);
+    early_sum_s0   = {2'b00, match_tree_s0[0].qty} +
+                     {{(SumW - DeltaQtyW) {sched_ovf_op.dqty[DeltaQtyW-1]}}, sched_ovf_op.dqty};
+    early_wrap_s0  = early_found_s0 && !early_sum_s0[SumW-1] && early_sum_s0[QtyW];
+    early_full_s0  = !early_found_s0 && (sched_ovf_op.dcount == 2'b01) && (&entry_valid_q) &&
+                     !frees_entry;
+    early_error_s0 = sched_ovf_op_valid && (sched_ovf_op.kind == OvfUpdate) &&
+                     (early_wrap_s0 || early_full_s0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ovf_sched_early_error <= 1'b0;
+    end else begin
+      ovf_sched_early_error <= early_error_s0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Stage 1: replay the previous op's moves on the compare vectors
   // ---------------------------------------------------------------------------
   // The stage 0 compares missed the op that left stage 1 at the last edge.
@@ -258,6 +293,7 @@ module sdw_ovf
     create = is_update && !found && op_s1.dcount == 2'b01;
     place_wanted = create || is_insert;
     place = place_wanted && !store_full;
+    frees_entry = amend && emptied;
 
     new_entry.book_side = op_s1.book_side;
     new_entry.level.key = op_s1.key;

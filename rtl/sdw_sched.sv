@@ -93,6 +93,7 @@ module sdw_sched
     output logic                    sched_ovf_op_valid,
     output ovf_op_t                 sched_ovf_op,
     input  ovf_result_t             ovf_sched_result,
+    input  logic                    ovf_sched_early_error,
     // The occupancy is read by the register block only
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [OvfIdxW:0] ovf_sched_occupancy,
@@ -362,26 +363,12 @@ module sdw_sched
   logic         valid_s5;
   logic         ovf_b_s5;
   event_done_t  done_s5;
-  logic         late_hold_s3;
-  logic         late_hold_replay_s3;
-
-  // A modify with both changes in the overflow store learns of a wrap or a
-  // full store only in S+6, after its book's next event has passed S+3. That
-  // event waits instead and re-checks the stale flag when it replays. A clear
-  // passes, because the error carries the old epoch.
-  assign late_hold_s3 = valid_s5 && ovf_b_s5 &&
-                        (done_s5.ev.book == ordtab_sched_event_s3.ev.book) &&
-                        (ordtab_sched_event_s3.ev.event_type != EvClear);
-  assign late_hold_replay_s3 = valid_s5 && ovf_b_s5 &&
-                               (done_s5.ev.book == replay_event_q.ev.book) &&
-                               (replay_event_q.ev.event_type != EvClear);
 
   assign new_stop_s3 = ordtab_sched_valid_s3 &&
                        (replay_valid_q || book_stop[ordtab_sched_event_s3.ev.book] ||
-                        wait_waiting[ordtab_sched_event_s3.ev.book] || late_hold_s3 ||
+                        wait_waiting[ordtab_sched_event_s3.ev.book] ||
                         (append_stop_q && (append_book_q == ordtab_sched_event_s3.ev.book)));
-  assign replay_stop_s3 = replay_valid_q &&
-                          (book_stop[replay_event_q.ev.book] || late_hold_replay_s3);
+  assign replay_stop_s3 = replay_valid_q && book_stop[replay_event_q.ev.book];
   assign event_pass_s3 = (replay_valid_q && !replay_stop_s3) ||
                          (ordtab_sched_valid_s3 && !new_stop_s3);
   assign event_s3 = replay_valid_q ? replay_event_q : ordtab_sched_event_s3;
@@ -956,7 +943,9 @@ module sdw_sched
       .result_sched_epoch_s6     (epoch_s6)
   );
 
-  assign wrap_next_s3 = valid_s5 && (wrap_a_s5 || ovf_err_s5) &&
+  // The second overflow change of a modify returns in S+6, so its error is
+  // taken from the store's early flag
+  assign wrap_next_s3 = valid_s5 && (wrap_a_s5 || ovf_err_s5 || (ovf_b_s5 && ovf_sched_early_error)) &&
                         (done_s5.ev.book == ev_s3.book) &&
                         (done_s5.ev.epoch == book_epoch_q[ev_s3.book]);
 

@@ -119,6 +119,7 @@ module sdw_top
   logic                  sched_ovf_op_valid;
   ovf_op_t               sched_ovf_op;
   ovf_result_t           ovf_sched_result;
+  logic                  ovf_sched_early_error;
   logic [OvfIdxW:0]      ovf_regs_occupancy;
 
   record_report_t        egress_regs_report;
@@ -291,6 +292,7 @@ module sdw_top
     .sched_ovf_op_valid           (sched_ovf_op_valid),
     .sched_ovf_op                 (sched_ovf_op),
     .ovf_sched_result             (ovf_sched_result),
+    .ovf_sched_early_error        (ovf_sched_early_error),
     .ovf_sched_occupancy          (ovf_regs_occupancy),
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
@@ -331,13 +333,14 @@ module sdw_top
   );
 
   sdw_ovf u_ovf (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .sched_ovf_op_valid  (sched_ovf_op_valid),
-    .sched_ovf_op        (sched_ovf_op),
-    .ovf_sched_result    (ovf_sched_result),
-    .ovf_regs_occupancy  (ovf_regs_occupancy),
-    .ovf_regs_high_water (ovf_regs_high_water)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sched_ovf_op_valid   (sched_ovf_op_valid),
+    .sched_ovf_op         (sched_ovf_op),
+    .ovf_sched_result     (ovf_sched_result),
+    .ovf_sched_early_error(ovf_sched_early_error),
+    .ovf_regs_occupancy   (ovf_regs_occupancy),
+    .ovf_regs_high_water  (ovf_regs_high_water)
   );
 
   sdw_deep #(

@@ -16,6 +16,7 @@ module sdw_ovf_sva
     input ovf_op_t                                               sched_ovf_op,
     input ovf_result_t                                           ovf_sched_result,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                  ovf_sched_early_error,
     input logic        [     OvfIdxW:0]                          ovf_regs_occupancy,
     input logic        [     OvfIdxW:0]                          ovf_regs_high_water,
     input logic        [OvfEntries-1:0]                          entry_valid_q,
@@ -119,6 +120,39 @@ module sdw_ovf_sva
       entry_valid_q == $past(
       entry_valid_q
   ));
+
+  // ---------------------------------------------------------------------------
+  // Early error
+  // ---------------------------------------------------------------------------
+  // Checked for an update whose op ahead was none, a search, or an update of
+  // another key that creates no level
+  logic    [1:0] op_valid_q;
+  ovf_op_t [1:0] op_q;
+  logic          ahead_plain;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid_q <= '0;
+    end else begin
+      op_valid_q <= {op_valid_q[0], sched_ovf_op_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_q <= {op_q[0], sched_ovf_op};
+  end
+
+  assign ahead_plain = !op_valid_q[1] || (op_q[1].kind == OvfFind) ||
+                       ((op_q[1].kind == OvfUpdate) && (op_q[1].dcount != 2'b01) &&
+                        ((op_q[1].book_side != op_q[0].book_side) || (op_q[1].key != op_q[0].key)));
+
+  early_error_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    op_valid_q[0] && (op_q[0].kind == OvfUpdate) && ahead_plain |=>
+      ovf_sched_result.valid &&
+      ((ovf_sched_result.full || ovf_sched_result.qty_wrap) == $past(
+      ovf_sched_early_error
+  )));
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */

@@ -50,6 +50,7 @@ module tb_levelpipe;
   logic                              ovf_op_valid;
   ovf_op_t                           ovf_op;
   ovf_result_t                       ovf_result;
+  logic                              ovf_early_error;
   logic [OvfIdxW:0]                  ovf_occupancy;
   logic [OvfIdxW:0]                  ovf_high_water;
 
@@ -162,6 +163,7 @@ module tb_levelpipe;
     .sched_ovf_op_valid           (ovf_op_valid),
     .sched_ovf_op                 (ovf_op),
     .ovf_sched_result             (ovf_result),
+    .ovf_sched_early_error        (ovf_early_error),
     .ovf_sched_occupancy          (ovf_occupancy),
     .sched_egress_valid_s6        (sched_egress_valid_s6),
     .sched_egress_done_s6         (sched_egress_done_s6),
@@ -201,13 +203,14 @@ module tb_levelpipe;
   );
 
   sdw_ovf u_ovf (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .sched_ovf_op_valid  (ovf_op_valid),
-    .sched_ovf_op        (ovf_op),
-    .ovf_sched_result    (ovf_result),
-    .ovf_regs_occupancy  (ovf_occupancy),
-    .ovf_regs_high_water (ovf_high_water)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sched_ovf_op_valid   (ovf_op_valid),
+    .sched_ovf_op         (ovf_op),
+    .ovf_sched_result     (ovf_result),
+    .ovf_sched_early_error(ovf_early_error),
+    .ovf_regs_occupancy   (ovf_occupancy),
+    .ovf_regs_high_water  (ovf_high_water)
   );
 
   sdw_deep #(

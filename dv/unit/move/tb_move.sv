@@ -337,13 +337,14 @@ module tb_move;
   );
 
   sdw_ovf u_ovf (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sched_ovf_op_valid (ovf_valid),
-      .sched_ovf_op       (ovf_op),
-      .ovf_sched_result   (ovf_result),
-      .ovf_regs_occupancy (ovf_occupancy),
-      .ovf_regs_high_water(ovf_high_water)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sched_ovf_op_valid   (ovf_valid),
+      .sched_ovf_op         (ovf_op),
+      .ovf_sched_result     (ovf_result),
+      .ovf_sched_early_error(),
+      .ovf_regs_occupancy   (ovf_occupancy),
+      .ovf_regs_high_water  (ovf_high_water)
   );
 
   // ---------------------------------------------------------------------------

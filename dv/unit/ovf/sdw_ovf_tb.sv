@@ -61,17 +61,19 @@ module sdw_ovf_tb;
   logic                    sched_ovf_op_valid;
   ovf_op_t                 sched_ovf_op;
   ovf_result_t             ovf_sched_result;
+  logic                    ovf_sched_early_error;
   logic        [OvfIdxW:0] ovf_regs_occupancy;
   logic        [OvfIdxW:0] ovf_regs_high_water;
 
   sdw_ovf u_dut (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sched_ovf_op_valid (sched_ovf_op_valid),
-      .sched_ovf_op       (sched_ovf_op),
-      .ovf_sched_result   (ovf_sched_result),
-      .ovf_regs_occupancy (ovf_regs_occupancy),
-      .ovf_regs_high_water(ovf_regs_high_water)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sched_ovf_op_valid   (sched_ovf_op_valid),
+      .sched_ovf_op         (sched_ovf_op),
+      .ovf_sched_result     (ovf_sched_result),
+      .ovf_sched_early_error(ovf_sched_early_error),
+      .ovf_regs_occupancy   (ovf_regs_occupancy),
+      .ovf_regs_high_water  (ovf_regs_high_water)
   );
 
   initial clk = 1'b0;
