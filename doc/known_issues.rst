@@ -332,13 +332,6 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        the block decides that from a lower bound it does not expose, and it
        gives the events behind such a slide no latency bound. In
        ``switch_drain`` that leaves 113,800 of 281,600 events without one.
-   * - K56
-     - OVF_LEVEL's high water takes a record's counts 2 cycles late.
-     - The high water is sampled in S+7 and registered at the end of S+8, so a
-       read in the 2 cycles after an event record is queued returns the value
-       before that record. This was found by reading the RTL and has not been
-       run. The occupancy field can exceed the high water under the rule of
-       the Registers section, so that is not the same fault.
    * - K57
      - A side whose window levels run out while it still holds overflow levels
        gets no append for about 12 cycles.

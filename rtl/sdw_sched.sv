@@ -972,38 +972,20 @@ module sdw_sched
   // ---------------------------------------------------------------------------
   // Overflow high water over event records
   // ---------------------------------------------------------------------------
-  // The side counts are taken in S+7, once both overflow changes of the
-  // event have returned and before any engine op of its slide, which starts
-  // no earlier than S+5 and returns no earlier than S+7
-  logic  [1:0] record_valid_q;
-  book_t [1:0] record_book_q;
-  logic  [1:0] record_clear_q;
+  // The side counts are taken in the cycle the record is queued. Both
+  // overflow changes of the event have returned by then, and no engine op of
+  // its slide, which starts no earlier than S+5 and returns no earlier than
+  // S+7, has.
+  logic record_clear;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      record_valid_q <= '0;
-    end else begin
-      record_valid_q <= {record_valid_q[0], valid_s5};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_s5) begin
-      record_book_q[0]  <= done_s5.ev.book;
-      record_clear_q[0] <= clear_s5;
-    end
-    if (record_valid_q[0]) begin
-      record_book_q[1]  <= record_book_q[0];
-      record_clear_q[1] <= record_clear_q[0];
-    end
-  end
+  assign record_clear = sched_egress_done_s6.ev.event_type == EvClear;
 
   sdw_sched_ovf_level u_ovf_level (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .sched_ovf_level_record_valid(record_valid_q[1]),
-      .sched_ovf_level_record_book (record_book_q[1]),
-      .sched_ovf_level_record_clear(record_clear_q[1]),
+      .sched_ovf_level_record_valid(sched_egress_valid_s6),
+      .sched_ovf_level_record_book (sched_egress_done_s6.ev.book),
+      .sched_ovf_level_record_clear(record_clear),
       .sched_ovf_level_side_levels (ovf_levels_packed),
       .ovf_level_regs_high_water   (sched_regs_ovf_high_water)
   );

@@ -15,7 +15,6 @@ module sdw_sched_ovf_level_sva
     input logic                            rst_n,
     input logic [NumBooks-1:0][LevelW-1:0] book_count_q,
     input logic [    SumW-1:0]             total_q,
-    input logic [  LevelW-1:0]             total_clipped,
     input logic [  LevelW-1:0]             ovf_level_regs_high_water
 );
 
@@ -44,8 +43,8 @@ module sdw_sched_ovf_level_sva
   high_water_never_falls :
   assert property (1'b1 |=> ovf_level_regs_high_water >= $past(ovf_level_regs_high_water));
 
-  high_water_takes_total :
-  assert property (1'b1 |=> ovf_level_regs_high_water >= $past(total_clipped));
+  high_water_covers_total :
+  assert property (SumW'(ovf_level_regs_high_water) >= ((total_q > SumW'({LevelW{1'b1}})) ? SumW'({LevelW{1'b1}}) : total_q));
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
@@ -55,6 +54,5 @@ bind sdw_sched_ovf_level sdw_sched_ovf_level_sva u_sdw_sched_ovf_level_sva (
     .rst_n                    (rst_n),
     .book_count_q             (book_count_q),
     .total_q                  (total_q),
-    .total_clipped            (total_clipped),
     .ovf_level_regs_high_water(ovf_level_regs_high_water)
 );

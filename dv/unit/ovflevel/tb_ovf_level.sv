@@ -6,7 +6,7 @@ module tb_ovf_level;
   import sdw_pkg::*;
 
   localparam int unsigned LevelW = OvfIdxW + 1;
-  localparam int unsigned Latency = 2;
+  localparam int unsigned Latency = 1;
   localparam int unsigned FieldMax = (1 << LevelW) - 1;
   localparam int unsigned RandomCycles = 20000;
 
