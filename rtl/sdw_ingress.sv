@@ -91,7 +91,6 @@ module sdw_ingress
   held_beat_t   input_skid_q;
   held_beat_t   beat_in;
   logic         ready_q;
-  logic         accept_q;
 
   logic         accept;
   logic         clear_wait;
@@ -140,11 +139,9 @@ module sdw_ingress
     if (!rst_n) begin
       input_count_q <= '0;
       ready_q       <= 1'b0;
-      accept_q      <= 1'b0;
     end else begin
       input_count_q <= input_count_next;
       ready_q       <= ready_next;
-      accept_q      <= accept;
     end
   end
 
@@ -159,7 +156,7 @@ module sdw_ingress
   end
 
   assign s_axis_tready           = ready_q;
-  assign ingress_regs_accept     = accept_q;
+  assign ingress_regs_accept     = accept;
   assign ingress_regs_clear_wait = clear_wait;
 
   // ---------------------------------------------------------------------------

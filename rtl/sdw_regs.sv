@@ -209,8 +209,7 @@ module sdw_regs
       snap_pending_q <= 1'b0;
     end else begin
       snap_start_q <= snap_accept;
-      snap_pending_q <= snap_accept || (snap_pending_q && !egress_regs_snap_busy &&
-                                        !egress_regs_snap_done);
+      snap_pending_q <= snap_accept || (snap_pending_q && !egress_regs_snap_busy);
     end
   end
 

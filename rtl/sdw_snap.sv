@@ -115,7 +115,6 @@ module sdw_snap
   timer_t                         timer_q;
   logic                           ended_q;
   logic                           begin_sent_q;
-  logic                           done_q;
 
   logic        [    FindIdxW-1:0] found_num_q;
   logic                           found_exhausted_q;
@@ -627,15 +626,7 @@ module sdw_snap
   // ---------------------------------------------------------------------------
   // Done and busy
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      done_q <= 1'b0;
-    end else begin
-      done_q <= (state_q == WalkFinish) && end_taken;
-    end
-  end
-
   assign snap_regs_busy = (state_q != WalkIdle);
-  assign snap_regs_done = done_q;
+  assign snap_regs_done = (state_q == WalkFinish) && end_taken;
 
 endmodule

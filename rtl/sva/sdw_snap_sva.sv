@@ -104,7 +104,7 @@ module sdw_snap_sva
   assert property (end_push |-> open_q);
 
   a_done_after_end :
-  assert property (snap_regs_done |-> $past(end_taken) && !snap_regs_busy);
+  assert property (snap_regs_done |=> !snap_regs_busy);
 
 endmodule
 /* verilator lint_on SYNCASYNCNET */
