@@ -182,8 +182,7 @@ module tb_regs;
       if (commit && paddr == RegSnapCtrl && pstrb[0]) model_snap_book <= bits[3:0];
       if (snap_write && !snap_refused) model_walk_book <= pstrb[0] ? bits[3:0] : model_snap_book;
       model_snap_start <= snap_write && !snap_refused;
-      model_snap_pending <= (snap_write && !snap_refused) ||
-          (model_snap_pending && !snap_busy && !snap_done);
+      model_snap_pending <= (snap_write && !snap_refused) || (model_snap_pending && !snap_busy);
 
       for (int i = 0; i < NumSlots; i++) begin
         int inc;
@@ -295,31 +294,20 @@ module tb_regs;
   logic walk_auto;
   int   walk_length;
 
+  // The walk's done pulse is high in its last busy cycle
   initial begin
-    logic done_late;
     walk_auto   = 1'b1;
     walk_length = 4;
-    done_late   = 1'b0;
     forever begin
       @(negedge clk);
-      if (done_late) begin
-        snap_done = 1'b0;
-        done_late = 1'b0;
-      end
       if (walk_auto && rst_n && snap_start) begin
         repeat ($urandom_range(0, 2)) @(negedge clk);
         snap_busy = 1'b1;
         repeat (walk_length) @(negedge clk);
-        if ($urandom_range(1)) begin
-          snap_done = 1'b1;
-          @(negedge clk);
-          snap_busy = 1'b0;
-          snap_done = 1'b0;
-        end else begin
-          snap_busy = 1'b0;
-          snap_done = 1'b1;
-          done_late = 1'b1;
-        end
+        snap_done = 1'b1;
+        @(negedge clk);
+        snap_busy = 1'b0;
+        snap_done = 1'b0;
       end
     end
   end
