@@ -31,7 +31,8 @@ module sdw_sched_sva
     input logic                                      valid_s5,
     input logic                                      late_s5,
     input logic                                      ovf_b_s5,
-    input book_t                                     book_s5,
+    input logic                                      ovf_sched_early_error,
+    input logic                                      ovf_err_s6,
     input logic                                      valid_s6,
     input logic                                      sched_egress_valid_s6,
     input logic                                      ingress_sched_start_s0,
@@ -142,13 +143,11 @@ module sdw_sched_sva
   assert property (@(posedge clk) disable iff (!rst_n)
     (ordtab_sched_valid_s3 || replay_valid_q) |-> (event_pass_s3 || wait_push_valid));
 
-  // A wrap or full store found by a modify's second overflow change in S+6
-  // must still drop the next event of its book, so none but a clear passes
-  // beside it in S+5
-  no_pass_behind_late_overflow :
+  // The next event of a modify's book is dropped in S+3 on the store's early
+  // flag, so the flag must be the error that the second change returns
+  second_error_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-    event_pass_s3 && (ev_s3.event_type != EvClear) |->
-    !(valid_s5 && ovf_b_s5 && (book_s5 == ev_s3.book)));
+    valid_s5 && ovf_b_s5 |=> ovf_err_s6 == $past(ovf_sched_early_error));
 
   one_push_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n) !(new_stop_s3 && replay_stop_s3));
@@ -235,7 +234,8 @@ bind sdw_sched sdw_sched_sva #(
     .valid_s5                (valid_s5),
     .late_s5                 (late_s5),
     .ovf_b_s5                (ovf_b_s5),
-    .book_s5                 (done_s5.ev.book),
+    .ovf_sched_early_error   (ovf_sched_early_error),
+    .ovf_err_s6              (ovf_err_s6),
     .valid_s6                (valid_s6),
     .sched_egress_valid_s6   (sched_egress_valid_s6),
     .ingress_sched_start_s0  (ingress_sched_start_s0),
