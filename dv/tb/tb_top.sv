@@ -1114,6 +1114,7 @@ module tb_top;
       "ingress_held_start": test_ingress_held_start();
       "stale_behind_error":    test_stale_behind_error();
       "modify_wrap_next":      test_modify_wrap_next();
+      "deep_modify_next":      test_deep_modify_next();
       "slide_loss_clear":      test_slide_loss_clear();
       "stash_high_water":      test_stash_high_water();
       "undefined_side_refill": test_undefined_side_refill();

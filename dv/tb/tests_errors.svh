@@ -264,6 +264,203 @@ task automatic test_modify_wrap_next();
 endtask
 
 // -----------------------------------------------------------------------------
+// Next event behind a modify past the window
+// -----------------------------------------------------------------------------
+// Book 3 holds 40 asks from 10,000 and 8 lone asks from 20,000, past its
+// window end at 13,759 and below its ladder. Each modify moves a lone ask up
+// by 7 ticks, so both of its levels stay there. Books 4 to 7 take every start
+// slot between the events of book 3.
+localparam int DeepModifyNextBook  = 3;
+localparam int DeepModifyNextLone  = 8;
+localparam int DeepModifyNextKinds = 6;
+
+int     deep_modify_next_price[DeepModifyNextLone];
+int     deep_modify_next_fills;
+int     deep_modify_next_moves;
+int     deep_modify_next_lowest;
+longint deep_modify_next_bound;
+longint deep_modify_next_slides;
+bit     deep_modify_next_watch = 1'b0;
+int     deep_modify_next_beats;
+longint deep_modify_next_first;
+longint deep_modify_next_last;
+
+// Acceptance cycles of the stream under test
+always @(posedge clk) begin
+  if (deep_modify_next_watch && rst_n && s_axis_tvalid && s_axis_tready) begin
+    if (deep_modify_next_beats == 0) deep_modify_next_first = cycle;
+    deep_modify_next_last = cycle;
+    deep_modify_next_beats++;
+  end
+end
+
+// Book 3 is empty here, after reset or the clear that ends a stream. A clear
+// is left out because the 16th clear within a scrubber pass would wait.
+function automatic void deep_modify_next_build();
+  int book = DeepModifyNextBook;
+  for (int i = 0; i < 40; i++) directed.add(book, 1, order_id(book, 100 + i), 10_000 + 10 * i, 5);
+  for (int i = 0; i < DeepModifyNextLone; i++) begin
+    deep_modify_next_price[i] = 20_000 + 100 * i;
+    directed.add(book, 1, order_id(book, 200 + i), deep_modify_next_price[i], 5);
+  end
+endfunction
+
+// Adds of books 4 to 7 in turn, one slot each
+function automatic void deep_modify_next_fill(int slots);
+  int book;
+  for (int i = 0; i < slots; i++) begin
+    book = 4 + deep_modify_next_fills % 4;
+    directed.add(book, 0, order_id(book, 1000 + deep_modify_next_fills), 5_000, 1);
+    deep_modify_next_fills++;
+  end
+endfunction
+
+function automatic void deep_modify_next_modify(int order, int old_price, int new_price, int unsigned qty);
+  if (old_price < deep_modify_next_lowest) deep_modify_next_lowest = old_price;
+  if (new_price < deep_modify_next_lowest) deep_modify_next_lowest = new_price;
+  deep_modify_next_moves++;
+  directed.modify(DeepModifyNextBook, order_id(DeepModifyNextBook, order), new_price, qty);
+endfunction
+
+function automatic void deep_modify_next_move(int lone);
+  deep_modify_next_price[lone] += 7;
+  deep_modify_next_modify(200 + lone, deep_modify_next_price[lone] - 7, deep_modify_next_price[lone], 5);
+endfunction
+
+// A spare ask at 10,003, a modify past the window, gap slots of other books,
+// then the next event of book 3: an add in the window, a delete, an execute,
+// a modify in the window, a modify past the window or a clear
+function automatic void deep_modify_next_round(int kind, int gap, int round);
+  int                book  = DeepModifyNextBook;
+  int                spare = 10_000 + 2 * round;
+  bit [OrderIdW-1:0] id    = order_id(book, spare);
+  directed.add(book, 1, id, 10_003, 4);
+  deep_modify_next_fill(1);
+  deep_modify_next_move(round % DeepModifyNextLone);
+  deep_modify_next_fill(gap);
+  case (kind)
+    0:       directed.add(book, 1, order_id(book, spare + 1), 10_001, 1);
+    1:       directed.delete_order(book, id);
+    2:       directed.execute(book, id, 1);
+    3:       directed.modify(book, id, 10_006, 3);
+    4:       deep_modify_next_move((round + 1) % DeepModifyNextLone);
+    default: directed.clear(book);
+  endcase
+  deep_modify_next_fill(4);
+endfunction
+
+// Window end and ladder bottom of book 3 before the stream is queued
+function automatic void deep_modify_next_open();
+  longint      anchor;
+  int          price;
+  int unsigned qty;
+  int unsigned count;
+  round_start();
+  if (sdw_model_anchor(DeepModifyNextBook, 1, anchor) == 0) fail("book 3 has no ask anchor in the model");
+  sdw_model_level(DeepModifyNextBook, 1, LadderDepth - 1, price, qty, count);
+  deep_modify_next_bound = anchor + WindowKeys - 1;
+  if (price > deep_modify_next_bound) deep_modify_next_bound = price;
+  deep_modify_next_slides = scoreboard.model_slides;
+  deep_modify_next_moves  = 0;
+  deep_modify_next_lowest = 32'h7FFF_FFFF;
+  deep_modify_next_beats  = 0;
+  deep_modify_next_watch  = 1'b1;
+endfunction
+
+// Reach of the stream, then the error the model raised for it
+task automatic deep_modify_next_close(string test, string name, int error_bit);
+  int queued = directed.beats.size();
+  round_end(test, name);
+  deep_modify_next_watch = 1'b0;
+  if (deep_modify_next_beats != queued || deep_modify_next_last - deep_modify_next_first != 2 * (queued - 1))
+    fail($sformatf("%s: %0d of %0d beats accepted over %0d cycles, not one every 2 cycles", name,
+                   deep_modify_next_beats, queued, deep_modify_next_last - deep_modify_next_first));
+  if (deep_modify_next_moves == 0 || deep_modify_next_lowest <= deep_modify_next_bound)
+    fail($sformatf("%s: a modify level at %0d lies within the window or the ladder, which end at %0d", name,
+                   deep_modify_next_lowest, deep_modify_next_bound));
+  if (scoreboard.model_slides != deep_modify_next_slides)
+    fail($sformatf("%s: the model slid %0d times, never intended", name,
+                   scoreboard.model_slides - deep_modify_next_slides));
+  if (error_bit == 0 && (sdw_model_err_status() != 0 || model_stale_bits() != 0))
+    fail($sformatf("%s: the model shows ERR_STATUS 0x%03h and stale books 0x%04h, none intended", name,
+                   sdw_model_err_status(), model_stale_bits()));
+  if (error_bit != 0 && (sdw_model_err_status() != 32'h1 << error_bit || sdw_model_err_count(error_bit) != 1 ||
+                         model_stale_bits() != 32'h1 << DeepModifyNextBook))
+    fail($sformatf("%s: the model shows ERR_STATUS 0x%03h and stale books 0x%04h, not error bit %0d in book 3", name,
+                   sdw_model_err_status(), model_stale_bits(), error_bit));
+endtask
+
+task automatic test_deep_modify_next();
+  string test  = "deep_modify_next";
+  int    book  = DeepModifyNextBook;
+  int    round = 0;
+  int    error_bit;
+
+  slide_test_begin();
+  deep_modify_next_fills = 0;
+  for (int b = 4; b < 8; b++) directed.add(b, 0, order_id(b, 1), 5_000, 5);
+  deep_modify_next_build();
+  restart(SourceDirected, 0, 0, 0);
+  hazard_phase(test, "book 3 with 8 lone asks past its window, books 4 to 7 with one bid");
+  if (sdw_model_ovf_levels(book, 1) != DeepModifyNextLone)
+    fail($sformatf("book 3 holds %0d overflow asks, %0d intended", sdw_model_ovf_levels(book, 1), DeepModifyNextLone));
+
+  // Modify, add of book 3, one add each of books 4 to 7
+  deep_modify_next_open();
+  for (int i = 0; i < 2 * DeepModifyNextLone; i++) begin
+    deep_modify_next_move(i % DeepModifyNextLone);
+    directed.add(book, 1, order_id(book, 5_000 + i), 10_001, 1);
+    deep_modify_next_fill(4);
+  end
+  deep_modify_next_close(test, "16 modifies past the window, each with an add of book 3 in the next slot", 0);
+
+  // Every kind of next event, 0 to 3 slots behind
+  for (int gap = 0; gap <= 3; gap++) begin
+    deep_modify_next_open();
+    for (int kind = 0; kind < DeepModifyNextKinds; kind++) begin
+      deep_modify_next_round(kind, gap, round);
+      round++;
+    end
+    deep_modify_next_close(test, $sformatf("every kind of next event of book 3, %0d slots behind", gap), 0);
+    deep_modify_next_build();
+    hazard_phase(test, "book 3 built again");
+  end
+
+  // The second change wraps, or finds the store full while the old level stays
+  for (int variant = 0; variant < 2; variant++) begin
+    error_bit = variant == 0 ? ErrQtyOvf : ErrOvfFull;
+    for (int gap = 0; gap <= 3; gap++) begin
+      if (variant == 0) begin
+        wrap_build(book);
+      end else begin
+        full_build(book);
+        directed.add(book, 1, order_id(book, 4), 15_600, 2);
+      end
+      hazard_phase(test, $sformatf("book 3 built for %s", variant == 0 ? "a wrap" : "a full store"));
+      if (variant == 1 && sdw_model_ovf_occupancy() != OvfEntries)
+        fail($sformatf("overflow store holds %0d levels, not full", sdw_model_ovf_occupancy()));
+
+      deep_modify_next_open();
+      deep_modify_next_fill(1);
+      if (variant == 0) deep_modify_next_modify(3, 20_100, 20_000, 100);
+      else deep_modify_next_modify(4, 15_600, 20_000, 100);
+      deep_modify_next_fill(gap);
+      directed.add(book, 1, order_id(book, 5), 10_001, 1);
+      deep_modify_next_fill(4);
+      deep_modify_next_close(test, $sformatf("modify past the window raised error bit %0d, add %0d slots behind",
+                                             error_bit, gap), error_bit);
+      round_reset();
+    end
+  end
+  directed.clear(book);
+  hazard_phase(test, "book 3 cleared");
+  slide_test_end();
+  $display("INFO %s: %0d records, %0d differ from the model, max latency %0d cycles (book 3 %0d), %0d late, %0d cycles with s_axis_tready low and a beat offered",
+           test, scoreboard.records, scoreboard.mismatches, scoreboard.max_latency, scoreboard.book_max[book],
+           scoreboard.late_count, input_stalls);
+endtask
+
+// -----------------------------------------------------------------------------
 // Slide that loses levels, with and without a clear behind it
 // -----------------------------------------------------------------------------
 // The ask at 10,000 sets the anchor to 9,664, and 254 asks from 14,000 lie past
