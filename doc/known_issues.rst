@@ -349,6 +349,18 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        before its overflow search was made. Both were traced in simulation and
        neither is mended. Why ``deep_refill`` reaches 207 cycles without that
        change was not traced (K2).
+   * - K58
+     - Some register fields change one or more cycles after the event they
+       follow, where the Registers section names no cycle.
+     - STALE, IRQ_STATUS bit 16 and ``irq`` rise 1 to 3 cycles after the
+       record that carries the stale flag is queued when the error is found in
+       the level pipeline, and a cycle later again when two books raise in one
+       cycle, because the stale requests reach ingress one per cycle. The live
+       field of STASH_LEVEL drops 1 to 2 cycles after STALE rises. CNT_SLIDE
+       counts a cycle after the anchor switch, and later still when a fast
+       switch meets the end of an engine's slide. STATUS.CLEAR_WAIT falls a
+       cycle after SCRUB_STATUS counts the pass that ends the wait. These
+       were found by reading the RTL and have not been run.
 
 Closed Items
 ============

@@ -314,6 +314,13 @@ hold_release_order     63    Book 0 made to run its ladder dry with  Latency lim
                              with its deeper bids in the overflow
                              store, then from 200 window levels,
                              and adds of book 2 in between
+deep_modify_next       65    Modifies whose two levels lie past the  Paced, latency limit, every
+                             window, each followed 0 to 3 slots      beat 2 cycles apart, levels
+                             behind by an event of every kind of     past the window and the
+                             its book, with a wrap, a full store,    ladder, follower dropped as
+                             or a lone level moved in a full store,  stale after an error only
+                             and adds of books 4 to 7 in every
+                             other start slot
 =====================  ====  ======================================  ==============================
 
 The slide checks of the tests above are listed in the table below.

@@ -452,6 +452,26 @@ task automatic test_deep_modify_next();
       round_reset();
     end
   end
+
+  // In a full store the second change takes the entry that the first frees,
+  // moving the lone order at 15,600 to 20,000 and back
+  full_build(book);
+  hazard_phase(test, "book 3 built for a full store");
+  if (sdw_model_ovf_occupancy() != OvfEntries)
+    fail($sformatf("overflow store holds %0d levels, not full", sdw_model_ovf_occupancy()));
+  for (int gap = 0; gap <= 3; gap++) begin
+    deep_modify_next_open();
+    deep_modify_next_fill(1);
+    if (gap % 2 == 0) deep_modify_next_modify(1200, 15_600, 20_000, 2);
+    else deep_modify_next_modify(1200, 20_000, 15_600, 2);
+    deep_modify_next_fill(gap);
+    directed.add(book, 1, order_id(book, 600 + gap), 10_001, 1);
+    deep_modify_next_fill(4);
+    deep_modify_next_close(test, $sformatf("modify past the window moved a lone level of a full store, add %0d slots behind",
+                                           gap), 0);
+    if (sdw_model_ovf_occupancy() != OvfEntries)
+      fail($sformatf("overflow store holds %0d levels after the move, not full", sdw_model_ovf_occupancy()));
+  end
   directed.clear(book);
   hazard_phase(test, "book 3 cleared");
   slide_test_end();
