@@ -2,12 +2,15 @@
 // ovf_model.cpp : overflow store reference model and stimulus
 // =============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
 #include <iterator>
 #include <map>
 #include <random>
+#include <set>
+#include <utility>
 #include <vector>
 
 #include "svdpi.h"
@@ -44,6 +47,12 @@ struct Op {
   int      dcount = 0;  // two-bit field as driven
   uint32_t qty    = 0;
   uint32_t count  = 0;
+
+  // Stimulus tags and the early error sampled in stage 1
+  bool     directed    = false;
+  int      pair_case   = -1;
+  bool     pair_second = false;
+  bool     early_seen  = false;
 };
 
 struct Level {
@@ -179,6 +188,29 @@ class Store {
 };
 
 // -----------------------------------------------------------------------------
+// Directed early error cases
+// -----------------------------------------------------------------------------
+// Each case is a removal (dcount -1) followed at once by an update of another
+// key with dcount +1, in every placement of the two keys.
+enum EarlyCase { kFullEmptied, kFullKept, kOneHole, kWrap, kNoWrap, kNumEarlyCases };
+
+constexpr int kPlacements    = 4;  // bit 0: removed key after, bit 1: other book-side
+constexpr int kDirectedCases = kNumEarlyCases * kPlacements;
+
+const char* early_case_name(int kind) {
+  static const char* names[] = {"full, level emptied", "full, level kept", "one hole",
+                                "existing level wraps", "existing level fits"};
+  return names[kind];
+}
+
+const char* placement_name(int placement) {
+  static const char* names[] = {"before/same", "after/same", "before/other", "after/other"};
+  return names[placement];
+}
+
+bool early_case_flag(int kind) { return kind == kFullKept || kind == kWrap; }
+
+// -----------------------------------------------------------------------------
 // Stimulus
 // -----------------------------------------------------------------------------
 enum Phase { kMixed, kFill, kSpill, kRestore, kClears, kExtremes, kNumPhases };
@@ -196,20 +228,49 @@ class Generator {
   // can pick keys that are present or absent when the op reaches the store.
   Store& shadow() { return shadow_; }
 
+  // The directed cases run first, each from an empty store
+  void start_directed() {
+    script_.clear();
+    next_case_ = 0;
+  }
+
+  void abandon_directed() {
+    script_.clear();
+    next_case_ = kDirectedCases;
+  }
+
   Op next() {
-    if (left_ == 0) start_phase();
-    left_--;
-    Op op = make();
+    if (script_.empty() && next_case_ < kDirectedCases) build_case(next_case_++);
+    Op op;
+    if (!script_.empty()) {
+      op = script_.front();
+      script_.pop_front();
+      directed_ops++;
+    } else if (modify_pending_) {
+      modify_pending_ = false;
+      op = make_update(modify_side_, modify_key_);
+      op.dcount = 1;
+      random_ops++;
+    } else {
+      if (left_ == 0) start_phase();
+      left_--;
+      op = make();
+      random_ops++;
+    }
     if (op.valid) shadow_.apply(op);
     return op;
   }
 
   std::vector<uint64_t> phase_ops = std::vector<uint64_t>(kNumPhases, 0);
   uint64_t fulls_issued = 0;
+  uint64_t directed_ops = 0;
+  uint64_t random_ops = 0;
 
  private:
   std::mt19937_64 rng_;
   Store shadow_;
+  std::deque<Op> script_;
+  int next_case_ = kDirectedCases;
   int phase_ = kMixed;
   int left_  = 0;
   int sides_[4] = {0, 1, 2, 3};
@@ -217,6 +278,9 @@ class Generator {
   int64_t span_ = 64;
   int64_t run_key_ = 0;
   int run_side_ = 0;
+  bool modify_pending_ = false;
+  int modify_side_ = 0;
+  int64_t modify_key_ = 0;
 
   uint64_t draw(uint64_t bound) { return bound == 0 ? 0 : rng_() % bound; }
   bool chance(int percent) { return int(draw(100)) < percent; }
@@ -362,6 +426,113 @@ class Generator {
     return op;
   }
 
+  Op make_level(int kind, int side, int64_t key) {
+    Op op;
+    fill_noise(op);
+    op.valid    = true;
+    op.directed = true;
+    op.kind     = kind;
+    op.side     = side;
+    op.key      = key;
+    return op;
+  }
+
+  // Clear every book, fill the store, then issue the pair back to back
+  void build_case(int index) {
+    const int  kind          = index / kPlacements;
+    const bool removed_after = (index & 1) != 0;
+    const bool other_side    = (index & 2) != 0;
+
+    for (int book = 0; book < kBookSides / 2; book++) {
+      Op op = make_clear(2 * book);
+      op.directed = true;
+      script_.push_back(op);
+    }
+
+    // Pair keys
+    const int     insert_side = 1 + int(draw(kBookSides - 2));
+    const int64_t insert_key  = draw_range(-(int64_t(1) << 31), int64_t(1) << 31);
+    int           remove_side = insert_side;
+    int64_t       remove_key;
+    if (other_side) {
+      remove_side += removed_after ? 1 : -1;
+      remove_key = insert_key + draw_range(-3, 3);
+    } else {
+      const int64_t gap = 1 + int64_t(draw(chance(50) ? 2 : 300));
+      remove_key = removed_after ? insert_key + gap : insert_key - gap;
+    }
+
+    // Levels of the fill
+    std::set<std::pair<int, int64_t>> used;
+    std::vector<Op> fill;
+    used.insert({insert_side, insert_key});
+    used.insert({remove_side, remove_key});
+
+    Op removed = make_level(kInsert, remove_side, remove_key);
+    removed.qty   = wide_qty();
+    removed.count = kind == kFullEmptied ? 1 : 2 + uint32_t(draw(40));
+    fill.push_back(removed);
+
+    uint32_t margin = 0;
+    if (kind == kWrap || kind == kNoWrap) {
+      margin = chance(30) ? 0 : uint32_t(draw(100000));
+      Op amended = make_level(kInsert, insert_side, insert_key);
+      amended.qty   = 0xFFFFFFFFu - margin;
+      amended.count = 1 + uint32_t(draw(40));
+      fill.push_back(amended);
+    }
+
+    std::vector<Op> fillers;
+    const size_t wanted = size_t(kEntries) - fill.size();
+    while (fillers.size() < wanted) {
+      int     side;
+      int64_t key;
+      if (chance(40)) {
+        side = chance(50) ? insert_side : remove_side;
+        key  = insert_key + draw_range(-300, 300);
+      } else {
+        side = int(draw(kBookSides));
+        key  = draw_range(kKeyMin + 1, kKeyMax - 1);
+      }
+      if (!used.insert({side, key}).second) continue;
+      Op op = make_level(kInsert, side, key);
+      op.qty   = wide_qty();
+      op.count = 1 + uint32_t(draw(50));
+      fillers.push_back(op);
+    }
+    fill.insert(fill.end(), fillers.begin(), fillers.end());
+    std::shuffle(fill.begin(), fill.end(), rng_);
+    script_.insert(script_.end(), fill.begin(), fill.end());
+
+    // Take exactly one filler to leave a hole where it stood
+    if (kind == kOneHole) {
+      const Op& victim = fillers[draw(fillers.size())];
+      Op take = make_level(kTake, victim.side, victim.key - 1);
+      take.limit = victim.key + 1;
+      script_.push_back(take);
+    }
+
+    // The pair
+    Op removal = make_level(kUpdate, remove_side, remove_key);
+    removal.dcount    = 3;
+    removal.dqty      = -1 - int64_t(draw(1000));
+    removal.pair_case = index;
+    script_.push_back(removal);
+
+    Op insertion = make_level(kUpdate, insert_side, insert_key);
+    insertion.dcount      = 1;
+    insertion.pair_case   = index;
+    insertion.pair_second = true;
+    if (kind == kWrap) {
+      insertion.dqty = int64_t(margin) + 1 + (chance(50) ? 0 : int64_t(draw(1000)));
+    } else if (kind == kNoWrap) {
+      insertion.dqty = int64_t(margin) - (chance(50) ? 0 : int64_t(draw(uint64_t(margin) + 1)));
+    } else {
+      insertion.dqty = wide_delta();
+    }
+    script_.push_back(insertion);
+  }
+
   Op make_random(int64_t key, int side) {
     const uint64_t pick = draw(100);
     bool ok = false;
@@ -376,6 +547,16 @@ class Generator {
     }
     if (pick < 40) {
       int64_t target = present_key(side, &ok);
+
+      // Price-changing modify: its removal, then at once its insertion
+      if (ok && chance(25)) {
+        Op op = make_update(side, target);
+        op.dcount       = 3;
+        modify_pending_ = true;
+        modify_side_    = chance(80) ? side : sides_[draw(4)];
+        modify_key_     = key;
+        return op;
+      }
       return make_update(side, ok && chance(70) ? target : key);
     }
     if (pick < 60) return make_insert(side, key);
@@ -459,6 +640,31 @@ uint64_t outcome_created = 0;
 uint64_t outcome_two = 0;
 uint64_t outcome_max_size = 0;
 
+// Early error
+Op       ahead;          // op issued one cycle before the one now checked
+Result   ahead_result;
+int      ahead_size = 0;  // model size before the op ahead
+uint64_t early_checked = 0;
+uint64_t early_high = 0;
+uint64_t random_checked = 0;
+uint64_t random_wrap = 0;
+uint64_t random_full = 0;
+uint64_t random_freed = 0;
+uint64_t directed_checked[kDirectedCases] = {};
+
+// Least reach of the random part, per 1,000 random ops
+struct Reach {
+  const char*     name;
+  const uint64_t* hits;
+  uint64_t        per_thousand;
+};
+
+const Reach reach_minimum[] = {
+    {"high early errors from a wrap",       &random_wrap,  3},
+    {"high early errors from a full store", &random_full,  3},
+    {"entries freed by the op ahead",       &random_freed, 1},
+};
+
 void fail(const char* what) {
   cycle_ok = false;
   if (reported++ < 20) printf("ovf: MISMATCH cycle %llu: %s\n", (unsigned long long)cycle, what);
@@ -470,6 +676,15 @@ void print_result(const char* tag, const Result& r) {
          r.valid, r.kind, r.side, r.found, r.created, r.emptied, r.qty_wrap, r.full, r.num_levels,
          r.exhausted, (long long)r.level0.key, r.level0.qty, r.level0.count,
          (long long)r.level1.key, r.level1.qty, r.level1.count);
+}
+
+// The flag is exact when the op ahead creates no level and leaves the op's own
+// level alone
+bool early_exact(const Op& before, const Op& op) {
+  if (!op.valid || op.kind != kUpdate) return false;
+  if (!before.valid || before.kind == kNone || before.kind == kFind) return true;
+  return before.kind == kUpdate && before.dcount != 1 &&
+         (before.side != op.side || before.key != op.key);
 }
 
 int64_t sign_extend33(int64_t value) {
@@ -489,15 +704,19 @@ extern "C" void ovf_model_init(int seed) {
   in_flight.assign(kLatency - 1, Op{});
   occupancy_after.assign(kLatency + 1, 0);
   expected_high_water = 0;
+  ahead = Op{};
+  gen.start_directed();
 }
 
 // Reset drops every op in flight and empties the store
 extern "C" void ovf_model_reset() {
   gen.shadow().clear();
+  gen.abandon_directed();
   model.clear();
   in_flight.assign(kLatency - 1, Op{});
   occupancy_after.assign(kLatency + 1, 0);
   expected_high_water = 0;
+  ahead = Op{};
 }
 
 extern "C" void ovf_model_next(svBit* valid, int* kind, int* side, long long* key, long long* limit,
@@ -526,20 +745,24 @@ extern "C" void ovf_content_entry(int side, long long key, int qty, int count) {
 }
 
 // Called once a cycle with the result and registers as they stand after the
-// clock edge, after the content of the array has been passed in
+// clock edge, after the content of the array has been passed in. The early
+// error belongs to the op now in stage 1 and is compared a cycle later, when
+// the model applies that op.
 extern "C" void ovf_model_check(svBit valid, int kind, int side, svBit found, svBit created,
                                 svBit emptied, svBit qty_wrap, svBit full, int num_levels,
                                 svBit exhausted, long long key0, int qty0, int count0,
                                 long long key1, int qty1, int count1, int occupancy,
-                                int high_water) {
+                                int high_water, svBit early_error) {
   cycle++;
   cycle_ok = true;
   Op op = in_flight.front();
   in_flight.pop_front();
+  if (!in_flight.empty()) in_flight.front().early_seen = early_error;
   cycle_has_op = op.valid;
 
   // Result
   Result want;
+  const int size_before = model.size();
   if (op.valid) want = model.apply(op);
   Result got;
   got.valid      = valid;
@@ -580,6 +803,54 @@ extern "C" void ovf_model_check(svBit valid, int kind, int side, svBit found, sv
     outcome_created += want.created;
     outcome_two += want.num_levels == 2;
   }
+
+  // Early error against the model's own result
+  if (early_exact(ahead, op)) {
+    const bool expected = want.qty_wrap || want.full;
+    early_checked++;
+    early_high += expected;
+    if (!op.directed) {
+      random_checked++;
+      random_wrap += want.qty_wrap;
+      random_full += want.full;
+      random_freed += ahead_result.emptied && ahead_size == kEntries && want.created;
+    }
+    if (op.pair_second) directed_checked[op.pair_case]++;
+    if (op.early_seen != expected) {
+      fail(expected ? "early error low in stage 1" : "early error high in stage 1");
+      if (reported <= 20)
+        printf("  op bs%d key %lld dqty %lld dcount %d, ahead v%d k%d bs%d key %lld dcount %d\n",
+               op.side, (long long)op.key, (long long)op.dqty, op.dcount, ahead.valid, ahead.kind,
+               ahead.side, (long long)ahead.key, ahead.dcount);
+      print_result("want", want);
+    }
+  } else if (op.pair_second) {
+    fail("directed pair not checked");
+  }
+
+  // Directed pair set-up
+  if (op.pair_case >= 0) {
+    const int  early_case = op.pair_case / kPlacements;
+    const bool full_before = early_case != kOneHole;
+    bool       set_up;
+    if (!op.pair_second) {
+      set_up = size_before == (full_before ? kEntries : kEntries - 1) &&
+               want.emptied == (early_case == kFullEmptied);
+    } else {
+      switch (early_case) {
+        case kFullKept: set_up = want.full; break;
+        case kWrap:     set_up = want.found && want.qty_wrap; break;
+        case kNoWrap:   set_up = want.found && !want.qty_wrap; break;
+        default:        set_up = want.created; break;
+      }
+      set_up = set_up && (want.qty_wrap || want.full) == early_case_flag(early_case);
+    }
+    if (!set_up) fail("directed case not set up");
+  }
+
+  ahead        = op;
+  ahead_result = want;
+  ahead_size   = size_before;
 
   // Whole content in store order
   std::vector<Level> expect;
@@ -623,10 +894,40 @@ extern "C" void ovf_model_report(long long* pass_count, long long* fail_count) {
          (unsigned long long)outcome_full, (unsigned long long)outcome_wrap,
          (unsigned long long)outcome_emptied, (unsigned long long)outcome_created,
          (unsigned long long)outcome_two, (unsigned long long)outcome_max_size);
-  printf("ovf: phase cycles");
+  printf("ovf: phase cycles directed %llu", (unsigned long long)gen.directed_ops);
   for (int p = 0; p < kNumPhases; p++)
     printf(" %s %llu", phase_name(p), (unsigned long long)gen.phase_ops[p]);
   printf("\n");
+
+  // Early error
+  printf("ovf: early checked %llu high %llu, random checked %llu wrap %llu full %llu, "
+         "entry freed ahead %llu\n",
+         (unsigned long long)early_checked, (unsigned long long)early_high,
+         (unsigned long long)random_checked, (unsigned long long)random_wrap,
+         (unsigned long long)random_full, (unsigned long long)random_freed);
+  for (int c = 0; c < kNumEarlyCases; c++) {
+    printf("ovf: directed %-21s flag %d:", early_case_name(c), int(early_case_flag(c)));
+    for (int p = 0; p < kPlacements; p++)
+      printf(" %s %llu", placement_name(p),
+             (unsigned long long)directed_checked[c * kPlacements + p]);
+    printf("\n");
+  }
+  for (int i = 0; i < kDirectedCases; i++) {
+    if (directed_checked[i] != 1) {
+      printf("ovf: MISMATCH directed %s %s checked %llu times\n",
+             early_case_name(i / kPlacements), placement_name(i % kPlacements),
+             (unsigned long long)directed_checked[i]);
+      failed++;
+    }
+  }
+  for (const Reach& reach : reach_minimum) {
+    const uint64_t least = reach.per_thousand * gen.random_ops / 1000;
+    if (*reach.hits < least) {
+      printf("ovf: MISMATCH random traffic gave %llu %s, below %llu\n",
+             (unsigned long long)*reach.hits, reach.name, (unsigned long long)least);
+      failed++;
+    }
+  }
   *pass_count = (long long)passed;
   *fail_count = (long long)failed;
 }

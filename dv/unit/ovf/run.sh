@@ -36,7 +36,7 @@ for seed in $seeds; do
   "$build/obj/sdw_ovf_tb" +seed="$seed" +ops="$ops" +verilator+rand+reset+2 \
     +verilator+seed+"$seed" >"$log" 2>&1
   status=$?
-  grep -E "^ovf: (ops|outcomes|phase|cover|MISMATCH)" "$log" | head -n 40
+  grep -E "^ovf: (ops|outcomes|phase|early|directed|cover|MISMATCH)" "$log" | head -n 60
   line=$(grep -E "^ovf: seed $seed: [0-9]+ passed, [0-9]+ failed$" "$log")
   if [ $status -ne 0 ] || [ -z "$line" ]; then
     tail -n 15 "$log"

@@ -46,7 +46,8 @@ module sdw_ovf_tb;
     input int qty1,
     input int count1,
     input int occupancy,
-    input int high_water
+    input int high_water,
+    input bit early_error
   );
   import "DPI-C" function void ovf_model_report(
     output longint pass_count,
@@ -94,14 +95,15 @@ module sdw_ovf_tb;
                           int'(u_dut.entry_q[i].level.qty), int'(u_dut.entry_q[i].level.count));
       end
     end
-    ovf_model_check(
-        ovf_sched_result.valid, int'(ovf_sched_result.kind), int'(ovf_sched_result.book_side),
-        ovf_sched_result.found, ovf_sched_result.created, ovf_sched_result.emptied,
-        ovf_sched_result.qty_wrap, ovf_sched_result.full, int'(ovf_sched_result.num_levels),
-        ovf_sched_result.exhausted, key_value(ovf_sched_result.level0.key),
-        int'(ovf_sched_result.level0.qty), int'(ovf_sched_result.level0.count), key_value(
-        ovf_sched_result.level1.key), int'(ovf_sched_result.level1.qty),
-        int'(ovf_sched_result.level1.count), int'(ovf_regs_occupancy), int'(ovf_regs_high_water));
+    ovf_model_check(ovf_sched_result.valid, int'(ovf_sched_result.kind),
+                    int'(ovf_sched_result.book_side), ovf_sched_result.found,
+                    ovf_sched_result.created, ovf_sched_result.emptied, ovf_sched_result.qty_wrap,
+                    ovf_sched_result.full, int'(ovf_sched_result.num_levels),
+                    ovf_sched_result.exhausted, key_value(ovf_sched_result.level0.key),
+                    int'(ovf_sched_result.level0.qty), int'(ovf_sched_result.level0.count),
+                    key_value(ovf_sched_result.level1.key), int'(ovf_sched_result.level1.qty),
+                    int'(ovf_sched_result.level1.count), int'(ovf_regs_occupancy),
+                    int'(ovf_regs_high_water), ovf_sched_early_error);
   endtask
 
   // The model returns whole ints, which are cut to field width here
