@@ -1120,6 +1120,7 @@ module tb_top;
       "bank_modify_rounds":    test_bank_modify_rounds();
       "hold_release_order":    test_hold_release_order();
       "switch_drain":          test_switch_drain();
+      "counter_edges":         counter_edges_test();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -996,3 +996,216 @@
     readback_books();
     check_registers_against_model();
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Counter edges
+  // ---------------------------------------------------------------------------
+  localparam int CounterEdgesStatus = 0;
+  localparam int CounterEdgesCount  = 1;
+  localparam int CounterEdgesClear  = 2;
+
+  bit     counter_edges_on = 1'b0;
+  longint counter_edges_accepts[$];
+  longint counter_edges_access = -1;
+  longint counter_edges_base = -1;
+  longint counter_edges_snap_end = -1;
+  bit     counter_edges_first_beat = 1'b1;
+  int     counter_edges_beats = 0;
+
+  // Acceptance, access phase and SNAP_END cycles as seen at the ports
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counter_edges_accepts.delete();
+      counter_edges_first_beat = 1'b1;
+    end else if (counter_edges_on) begin
+      if (s_axis_tvalid && s_axis_tready) counter_edges_accepts.push_back(cycle);
+      if (psel && penable && pready) counter_edges_access = cycle;
+      if (m_axis_tvalid && m_axis_tready) begin
+        if (counter_edges_first_beat && m_axis_tdata[2:0] == RecSnapEnd) counter_edges_snap_end = cycle;
+        counter_edges_first_beat = m_axis_tlast;
+      end
+    end
+  end
+
+  // Beats accepted after cycle `from` and before cycle `to`
+  function automatic int counter_edges_between(longint from, longint to);
+    int count = 0;
+    foreach (counter_edges_accepts[i])
+      if (counter_edges_accepts[i] > from && counter_edges_accepts[i] < to) count++;
+    return count;
+  endfunction
+
+  // One order of book 1, added and deleted in turn
+  function automatic void counter_edges_beat();
+    if (counter_edges_beats % 2 == 0) directed.add(1, 0, order_id(1, 6700), base_price(1) - 5, 10);
+    else directed.delete_order(1, order_id(1, 6700));
+    counter_edges_beats++;
+  endfunction
+
+  task automatic counter_edges_clear();
+    apb_write(RegCounterClear, 32'h1);
+    sdw_model_counter_clear();
+    counter_edges_base = counter_edges_access;
+  endtask
+
+  // One beat in a quiet block and one read or clear, planned with its access
+  // phase `offset` cycles after the beat is accepted
+  task automatic counter_edges_meet(int offset, bit clear, ref int hits[int]);
+    logic [ApbDataW-1:0] data;
+    bit                  error;
+    longint              access;
+    longint              accept;
+    int                  low;
+    int                  high;
+    string               label;
+
+    wait_drained();
+    @(posedge clk);
+    #0.1;
+    fork
+      begin
+        repeat (2) @(posedge clk);
+        #0.05;
+        counter_edges_beat();
+      end
+      begin
+        repeat (2 + offset) @(posedge clk);
+        if (clear) counter_edges_clear();
+        else apb_read(RegCntEvents, data, error);
+        access = counter_edges_access;
+      end
+    join
+    wait_drained();
+    accept = counter_edges_accepts[$];
+    hits[int'(access - accept)]++;
+    label = $sformatf("access phase %0d cycles after the acceptance at cycle %0d", access - accept, accept);
+    if (clear) label = {"after a COUNTER_CLEAR with its ", label};
+    else label = {"with its ", label};
+
+    if (clear) begin
+      apb_read(RegCntEvents, data, error);
+      access = counter_edges_access;
+    end
+    low  = counter_edges_between(counter_edges_base, access);
+    high = counter_edges_between(counter_edges_base, access + 1);
+    if (error || data < low || data > high)
+      fail($sformatf("CNT_EVENTS reads %0d (pslverr=%0d) %s, expected %0d to %0d", data, error, label, low, high));
+  endtask
+
+  // Quiet CNT_EVENTS against the model and the beats since the last clear
+  task automatic counter_edges_against_model(string step);
+    logic [ApbDataW-1:0] data;
+    bit                  error;
+    int                  accepted;
+    wait_drained();
+    apb_read(RegCntEvents, data, error);
+    accepted = counter_edges_between(counter_edges_base, counter_edges_access);
+    if (error || data != sdw_model_counter(int'(RegCntEvents)) || data != accepted)
+      fail($sformatf("CNT_EVENTS reads %0d after the %s, model %0d, accepted since the last clear %0d", data, step,
+                     sdw_model_counter(int'(RegCntEvents)), accepted));
+  endtask
+
+  // A walk of the empty book 0 with one access `delay` cycles after the start
+  // write. Returns the access phase relative to the cycle SNAP_END leaves.
+  task automatic counter_edges_walk(int delay, int action, output logic [ApbDataW-1:0] data,
+                                    output int offset);
+    bit     error;
+    longint start;
+    longint access;
+
+    wait_drained();
+    if (action != CounterEdgesClear) counter_edges_clear();
+    counter_edges_snap_end = -1;
+    apb_write(RegSnapCtrl, 32'h100);
+    start = cycle;
+    repeat (delay) @(posedge clk);
+    if (action == CounterEdgesClear) counter_edges_clear();
+    else apb_read(action == CounterEdgesStatus ? RegSnapStatus : RegCntSnapshot, data, error);
+    access = counter_edges_access;
+    while (counter_edges_snap_end < 0 && cycle - start < 2000) @(posedge clk);
+    if (counter_edges_snap_end < 0) fail("no SNAP_END within 2,000 cycles of a walk of the empty book 0");
+    offset = int'(access - counter_edges_snap_end);
+    if (action == CounterEdgesClear) begin
+      repeat (8) @(posedge clk);
+      apb_read(RegCntSnapshot, data, error);
+    end
+    if (error) fail($sformatf("walk access %0d cycles from SNAP_END output returned pslverr", offset));
+  endtask
+
+  task automatic counter_edges_test();
+    logic [ApbDataW-1:0] data;
+    int                  read_hits[int];
+    int                  clear_hits[int];
+    int                  busy_at[int];
+    int                  count_at[int];
+    int                  first;
+    int                  offset;
+    int                  last_busy;
+    int                  walks = 0;
+    int                  clear_at_last_busy = 0;
+
+    consumer_on      = 1'b1;
+    counter_edges_on = 1'b1;
+    counter_edges_beat();
+    restart(SourceDirected, 0, 0, 0);
+    counter_edges_base = -1;
+
+    // Reads and clears around one acceptance
+    for (int planned = -2; planned <= 5; planned++) counter_edges_meet(planned, 1'b0, read_hits);
+    counter_edges_against_model("read sweep");
+    for (int planned = 3; planned >= -2; planned--) counter_edges_meet(planned, 1'b1, clear_hits);
+    counter_edges_against_model("clear sweep");
+    for (int reach = -1; reach <= 1; reach++)
+      if (!read_hits.exists(reach) || !clear_hits.exists(reach))
+        fail($sformatf("no CNT_EVENTS read or clear with its access phase %0d cycles after an acceptance", reach));
+
+    // SNAP_STATUS and CNT_SNAPSHOT around the end of a walk, one read a walk
+    counter_edges_walk(0, CounterEdgesStatus, data, first);
+    busy_at[first] = data[0];
+    for (int planned = -8; planned <= 3; planned++) begin
+      if (planned - first < 0) continue;
+      for (int action = CounterEdgesStatus; action <= CounterEdgesCount; action++) begin
+        counter_edges_walk(planned - first, action, data, offset);
+        walks++;
+        if (action == CounterEdgesStatus) busy_at[offset] = data[0];
+        else count_at[offset] = int'(data);
+      end
+    end
+
+    last_busy = first;
+    foreach (busy_at[cycles]) if (busy_at[cycles] != 0 && cycles > last_busy) last_busy = cycles;
+    if (busy_at[first] == 0 || !busy_at.exists(last_busy + 1) || !count_at.exists(last_busy + 1))
+      fail($sformatf("walk sweep missed the last busy or the first idle cycle (last busy read %0d cycles from SNAP_END output)",
+                     last_busy));
+    foreach (busy_at[cycles])
+      if (busy_at[cycles] != (cycles <= last_busy))
+        fail($sformatf("SNAP_STATUS.BUSY reads %0d %0d cycles from SNAP_END output, last read high at %0d",
+                       busy_at[cycles], cycles, last_busy));
+    foreach (count_at[cycles]) begin
+      if (count_at[cycles] > 1 || (busy_at.exists(cycles) && (count_at[cycles] == 1) != (busy_at[cycles] == 0)))
+        fail($sformatf("CNT_SNAPSHOT reads %0d with its access phase %0d cycles from SNAP_END output, where SNAP_STATUS.BUSY reads %0d",
+                       count_at[cycles], cycles, busy_at.exists(cycles) ? busy_at[cycles] : -1));
+    end
+
+    // COUNTER_CLEAR around the cycle SNAP_END is queued, the last busy cycle
+    for (int planned = last_busy - 2; planned <= last_busy + 2; planned++) begin
+      if (planned - first < 0) continue;
+      counter_edges_walk(planned - first, CounterEdgesClear, data, offset);
+      walks++;
+      if (offset == last_busy) clear_at_last_busy++;
+      if (data != ApbDataW'(offset < last_busy))
+        fail($sformatf("CNT_SNAPSHOT reads %0d after a COUNTER_CLEAR with its access phase %0d cycles from SNAP_END output, SNAP_END queued at %0d, expected %0d",
+                       data, offset, last_busy, offset < last_busy));
+    end
+    if (clear_at_last_busy == 0) fail("no COUNTER_CLEAR in the cycle SNAP_END was queued");
+
+    // Every register against the model once quiet
+    wait_drained();
+    counter_edges_clear();
+    check_registers_against_model();
+
+    $display("INFO counter_edges: %0d beats, reads at %0d and clears at %0d offsets from acceptance, %0d walks, BUSY last high %0d cycles from SNAP_END output",
+             counter_edges_beats, read_hits.num(), clear_hits.num(), walks + 1, last_busy);
+    counter_edges_on = 1'b0;
+    consumer_on      = 1'b0;
+  endtask
