@@ -60,12 +60,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        its records over 10 cycles came while other books slid (K1). The
        held-off cycles came while up to 220 events of the draining books
        waited behind their slides, which matches the full wait buffer of K1,
-       but they were not traced. The random phase of ``key_extremes`` (seed
-       54) drives one book with levels near both ends of the price range, so
-       most of them lie in the overflow store. Its records came up to 122
-       cycles after acceptance with no slide pending and the input was held
-       off for 4,974 cycles, which was not traced either and matches a book
-       held back while its refills search the overflow store. ``stop_sweep``
+       but they were not traced. ``stop_sweep``
        (seed 50) refills after a full execute in 13 cycles, and the
        ``levelpipe`` unit test measures up to 14 cycles in its ovf_tail cases.
        ``switch_drain`` (seed 64) drains 3,200 sides at one book's full rate
@@ -232,8 +227,8 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        cycles) fail on the 24-cycle budget when several slides share the
        engine's ports, and ``stop_port_share`` (up to 40 cycles) when every
        other book sends price-changing modifies (K47). ``deep_refill``,
-       ``stop_sweep``, ``key_extremes`` and ``switch_drain`` fail on refill
-       time and hold-back (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
+       ``stop_sweep`` and ``switch_drain`` fail on refill time and hold-back
+       (K2), ``stop_bank_modify``, ``modify_window``, ``ingress_held_start``
        and ``bank_modify_rounds`` on held starts and one-bank refills (K7),
        ``stop_fast`` on K44, and ``stop_empty_reset`` on 7 held-off cycles.
    * - K25
