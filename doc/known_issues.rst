@@ -295,7 +295,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        commit kills its side's refills only when it carried a level change.
    * - K52
      - Files above the size the team's rules allow.
-     - ``sdw_sched.sv`` (1,401 lines with its port list),
+     - ``sdw_sched.sv`` (1,372 lines with its port list),
        ``sdw_sched_refill.sv`` (1,023) and ``sdw_sched_refill_ctx.sv``
        (1,019) should be split, and the RTL (13,200 lines without checkers)
        is above the 7,000 to 9,000 lines the requirements expect.
