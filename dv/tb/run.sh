@@ -74,6 +74,7 @@ declare -A seeds=(
   [bank_modify_rounds]=62
   [hold_release_order]=63
   [switch_drain]=64
+  [reg_after_record]=66
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
 order+=" recovery stash_recovery many_clears clear_wait clear_race anchor_release reset_edges"
@@ -87,6 +88,7 @@ order+=" stop_port_share stop_snapshot stop_fast stop_sweep stop_empty_reset sto
 order+=" out_room_replay key_extremes refill_head_switch ingress_held_start"
 order+=" stale_behind_error modify_wrap_next slide_loss_clear stash_high_water"
 order+=" undefined_side_refill bank_modify_rounds hold_release_order switch_drain"
+order+=" reg_after_record"
 tests=${TESTS:-$order}
 
 cd "$root"

@@ -1120,6 +1120,7 @@ module tb_top;
       "bank_modify_rounds":    test_bank_modify_rounds();
       "hold_release_order":    test_hold_release_order();
       "switch_drain":          test_switch_drain();
+      "reg_after_record":      test_reg_after_record();
 
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -793,3 +793,192 @@ task automatic test_ingress_held_start();
   limits_end(test);
   window_summary(test);
 endtask
+
+// =============================================================================
+// Registers read around the record of each event
+// =============================================================================
+// Book 1 holds an ask at 10,000, so its window ends at 13,759 and every add
+// from 20,000 raises its overflow count, the sum and the high water by 1.
+// Events are sent one at a time, and each is followed by one read whose
+// access phase lies k cycles after the acceptance. Every read must lie
+// between the model's value before the event and after it, and must equal the
+// value after it once the record's first beat was valid in an earlier cycle.
+// Only book 1 takes events, so records leave in acceptance order and the
+// model's high water, taken at acceptance, is the one at each record.
+//
+// The type counters and the occupancy have no update point of their own. An
+// event changes its counter and its overflow entries before its record is
+// built, so they are held to the same bounds.
+localparam int RegAfterRecordFirst = 3;
+localparam int RegAfterRecordLast  = 16;
+
+typedef struct {
+  logic [ApbAddrW-1:0] offset;
+  int                  shift;
+  int                  width;
+  string               name;
+  bit                  reach;
+  int                  early;
+  int                  following;
+  int                  late;
+} reg_after_record_field_t;
+
+reg_after_record_field_t reg_after_record_fields[$];
+logic [ApbAddrW-1:0]     reg_after_record_registers[$];
+
+// Cycles of acceptance, of beat 0 first valid and of the last read access
+longint reg_after_record_accepts[$];
+longint reg_after_record_firsts[$];
+longint reg_after_record_access = -1;
+bit     reg_after_record_in_record = 1'b0;
+bit     reg_after_record_seen = 1'b0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    reg_after_record_accepts.delete();
+    reg_after_record_firsts.delete();
+    reg_after_record_in_record = 1'b0;
+    reg_after_record_seen      = 1'b0;
+  end else begin
+    if (s_axis_tvalid && s_axis_tready) reg_after_record_accepts.push_back(cycle);
+    if (m_axis_tvalid && !reg_after_record_in_record && !reg_after_record_seen) begin
+      reg_after_record_firsts.push_back(cycle);
+      reg_after_record_seen = 1'b1;
+    end
+    if (m_axis_tvalid && m_axis_tready) begin
+      reg_after_record_seen      = 1'b0;
+      reg_after_record_in_record = !m_axis_tlast;
+    end
+    if (psel && penable && pready && !pwrite) reg_after_record_access = cycle;
+  end
+end
+
+function automatic void reg_after_record_field(logic [ApbAddrW-1:0] offset, int shift, int width, string name,
+                                               bit reach);
+  reg_after_record_fields.push_back('{offset, shift, width, name, reach, 0, 0, 0});
+  if (reg_after_record_registers.size() == 0 || reg_after_record_registers[$] != offset)
+    reg_after_record_registers.push_back(offset);
+endfunction
+
+function automatic void reg_after_record_table();
+  reg_after_record_field('h028, 0, 9, "OVF_LEVEL occupancy", 1'b1);
+  reg_after_record_field('h028, 16, 9, "OVF_LEVEL high water", 1'b1);
+  for (int offset = 'h044; offset <= 'h058; offset += 4)
+    reg_after_record_field(ApbAddrW'(offset), 0, 32, register_name(offset), 1'b1);
+  for (int n = 1; n < NumErrors; n++)
+    reg_after_record_field(RegErrStatus, n, 1, $sformatf("ERR_STATUS[%0d]", n), n == ErrType || n == ErrDupAdd);
+  reg_after_record_field(RegCntErrBase + 4 * ErrType, 0, 32, register_name('h060 + 4 * ErrType), 1'b1);
+  reg_after_record_field(RegCntErrBase + 4 * ErrDupAdd, 0, 32, register_name('h060 + 4 * ErrDupAdd), 1'b1);
+endfunction
+
+// Adds past the window, one event of each other type, an undefined type, a
+// duplicate add that makes the book stale, and the clear that revives it
+function automatic void reg_after_record_events();
+  for (int i = 0; i < 10; i++) directed.add(1, 1, order_id(1, 100 + i), 20_000 + 100 * i, 1 + i);
+  directed.modify(1, order_id(1, 100), 21_500, 7);
+  directed.execute(1, order_id(1, 1), 2);
+  directed.delete_order(1, order_id(1, 101));
+  directed.push(6, 1, 1, '0, 0, 0);
+  directed.add(1, 1, order_id(1, 102), 20_600, 3);
+  directed.clear(1);
+endfunction
+
+task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] offset, int k, ref int reads,
+                                     ref int misses);
+  logic [ApbDataW-1:0] model_before;
+  logic [ApbDataW-1:0] model_after;
+  logic [ApbDataW-1:0] data;
+  bit                  error;
+  longint              accepted = events_accepted;
+  longint              first;
+  longint              access;
+  longint              value;
+  longint              low;
+  longint              high;
+  longint              mask;
+
+  model_before = sdw_model_counter(int'(offset));
+  directed.beats.push_back(beat);
+  wait (events_accepted > accepted);
+  model_after = sdw_model_counter(int'(offset));
+  repeat (k - 2) @(posedge clk);
+  apb_read(offset, data, error);
+  while (scoreboard.outstanding() != 0) @(posedge clk);
+  repeat (8) @(posedge clk);
+
+  if (reg_after_record_firsts.size() != reg_after_record_accepts.size()) begin
+    fail($sformatf("reg_after_record: %0d records seen for %0d events accepted", reg_after_record_firsts.size(),
+                   reg_after_record_accepts.size()));
+    return;
+  end
+  accepted = reg_after_record_accepts[$];
+  first    = reg_after_record_firsts[$];
+  access   = reg_after_record_access;
+  reads++;
+  if (error || access - accepted != k)
+    fail($sformatf("reg_after_record: read of %s at k=%0d had its access phase %0d cycles after the acceptance, pslverr=%0d",
+                   register_name(int'(offset)), k, access - accepted, error));
+
+  foreach (reg_after_record_fields[f]) begin
+    if (reg_after_record_fields[f].offset != offset) continue;
+    mask  = (64'd1 << reg_after_record_fields[f].width) - 1;
+    value = (longint'(data) >> reg_after_record_fields[f].shift) & mask;
+    low   = (longint'(first < access ? model_after : model_before) >> reg_after_record_fields[f].shift) & mask;
+    high  = (longint'(model_after) >> reg_after_record_fields[f].shift) & mask;
+    if (value < (low < high ? low : high) || value > (low < high ? high : low)) begin
+      misses++;
+      fail($sformatf("reg_after_record: %s 0x%08h, %s %0d at k=%0d (access %0d cycles after beat 0 was first valid) after %s, model %0d before and %0d after, so %0d to %0d expected",
+                     register_name(int'(offset)), data, reg_after_record_fields[f].name, value, k, access - first,
+                     describe_event(beat), (longint'(model_before) >> reg_after_record_fields[f].shift) & mask, high,
+                     low < high ? low : high, low < high ? high : low));
+    end
+    if (((longint'(model_before ^ model_after) >> reg_after_record_fields[f].shift) & mask) != 0) begin
+      if (access <= first) reg_after_record_fields[f].early++;
+      else if (access == first + 1) reg_after_record_fields[f].following++;
+      else reg_after_record_fields[f].late++;
+    end
+  end
+endtask
+
+task automatic test_reg_after_record();
+  string          test = "reg_after_record";
+  bit [BeatW-1:0] beats[$];
+  int             reads = 0;
+  int             misses = 0;
+  int             decisive = 0;
+
+  reg_after_record_table();
+  for (int k = RegAfterRecordFirst; k <= RegAfterRecordLast; k++) begin
+    directed.add(1, 1, order_id(1, 1), 10_000, 5);
+    restart(SourceDirected, 0, 0, 0);
+    foreach (reg_after_record_registers[r]) begin
+      if (r > 0) directed.add(1, 1, order_id(1, 1), 10_000, 5);
+      wait_drained();
+      round_reset();
+
+      reg_after_record_events();
+      beats = directed.beats;
+      directed.beats.delete();
+      foreach (beats[i]) reg_after_record_step(beats[i], reg_after_record_registers[r], k, reads, misses);
+      wait_drained();
+      check_registers_against_model();
+      if (r == 0 && sdw_model_ovf_high_water() < 8)
+        fail($sformatf("reg_after_record: model high water %0d after the adds, at least 8 intended",
+                       sdw_model_ovf_high_water()));
+    end
+  end
+
+  // Reads before, right after and later than beat 0 of a record that changed
+  // the field
+  foreach (reg_after_record_fields[f]) begin
+    if (!reg_after_record_fields[f].reach) continue;
+    decisive += reg_after_record_fields[f].following;
+    if (reg_after_record_fields[f].early == 0 || reg_after_record_fields[f].following == 0 ||
+        reg_after_record_fields[f].late == 0)
+      fail($sformatf("reg_after_record: %s changed under %0d reads up to the cycle beat 0 was first valid, %0d in the cycle after and %0d later, none may be 0",
+                     reg_after_record_fields[f].name, reg_after_record_fields[f].early,
+                     reg_after_record_fields[f].following, reg_after_record_fields[f].late));
+  end
+  $display("INFO %s: %0d reads at %0d to %0d cycles after the acceptance, %0d fields outside the model's bounds, %0d changed fields read in the cycle after beat 0",
+           test, reads, RegAfterRecordFirst, RegAfterRecordLast, misses, decisive);
+endtask
