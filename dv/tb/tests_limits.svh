@@ -806,6 +806,10 @@ endtask
 // Only book 1 takes events, so records leave in acceptance order and the
 // model's high water, taken at acceptance, is the one at each record.
 //
+// Each pass accepts its events in cycles of one parity counted from the
+// release of reset, so it keeps one start slot phase. Otherwise the phase
+// follows k and the reads miss the cycle after the first beat.
+//
 // The type counters and the occupancy have no update point of their own. An
 // event changes its counter and its overflow entries before its record is
 // built, so they are held to the same bounds.
@@ -819,7 +823,8 @@ typedef struct {
   string               name;
   bit                  reach;
   int                  early;
-  int                  following;
+  int                  following_even;
+  int                  following_odd;
   int                  late;
 } reg_after_record_field_t;
 
@@ -855,7 +860,7 @@ end
 
 function automatic void reg_after_record_field(logic [ApbAddrW-1:0] offset, int shift, int width, string name,
                                                bit reach);
-  reg_after_record_fields.push_back('{offset, shift, width, name, reach, 0, 0, 0});
+  reg_after_record_fields.push_back('{offset, shift, width, name, reach, 0, 0, 0, 0});
   if (reg_after_record_registers.size() == 0 || reg_after_record_registers[$] != offset)
     reg_after_record_registers.push_back(offset);
 endfunction
@@ -883,8 +888,8 @@ function automatic void reg_after_record_events();
   directed.clear(1);
 endfunction
 
-task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] offset, int k, ref int reads,
-                                     ref int misses);
+task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] offset, int k, int parity,
+                                     ref int reads, ref int misses);
   logic [ApbDataW-1:0] model_before;
   logic [ApbDataW-1:0] model_after;
   logic [ApbDataW-1:0] data;
@@ -898,6 +903,7 @@ task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] 
   longint              mask;
 
   model_before = sdw_model_counter(int'(offset));
+  do @(negedge clk); while ((cycle - release_cycle) % 2 != parity);
   directed.beats.push_back(beat);
   wait (events_accepted > accepted);
   model_after = sdw_model_counter(int'(offset));
@@ -934,7 +940,9 @@ task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] 
     end
     if (((longint'(model_before ^ model_after) >> reg_after_record_fields[f].shift) & mask) != 0) begin
       if (access <= first) reg_after_record_fields[f].early++;
-      else if (access == first + 1) reg_after_record_fields[f].following++;
+      else if (access == first + 1 && (accepted - release_cycle) % 2 == 0)
+        reg_after_record_fields[f].following_even++;
+      else if (access == first + 1) reg_after_record_fields[f].following_odd++;
       else reg_after_record_fields[f].late++;
     end
   end
@@ -948,36 +956,39 @@ task automatic test_reg_after_record();
   int             decisive = 0;
 
   reg_after_record_table();
-  for (int k = RegAfterRecordFirst; k <= RegAfterRecordLast; k++) begin
-    directed.add(1, 1, order_id(1, 1), 10_000, 5);
-    restart(SourceDirected, 0, 0, 0);
-    foreach (reg_after_record_registers[r]) begin
-      if (r > 0) directed.add(1, 1, order_id(1, 1), 10_000, 5);
-      wait_drained();
-      round_reset();
+  for (int pass = 0; pass < 2; pass++) begin
+    for (int k = RegAfterRecordFirst; k <= RegAfterRecordLast; k++) begin
+      directed.add(1, 1, order_id(1, 1), 10_000, 5);
+      restart(SourceDirected, 0, 0, 0);
+      foreach (reg_after_record_registers[r]) begin
+        if (r > 0) directed.add(1, 1, order_id(1, 1), 10_000, 5);
+        wait_drained();
+        round_reset();
 
-      reg_after_record_events();
-      beats = directed.beats;
-      directed.beats.delete();
-      foreach (beats[i]) reg_after_record_step(beats[i], reg_after_record_registers[r], k, reads, misses);
-      wait_drained();
-      check_registers_against_model();
-      if (r == 0 && sdw_model_ovf_high_water() < 8)
-        fail($sformatf("reg_after_record: model high water %0d after the adds, at least 8 intended",
-                       sdw_model_ovf_high_water()));
+        reg_after_record_events();
+        beats = directed.beats;
+        directed.beats.delete();
+        foreach (beats[i]) reg_after_record_step(beats[i], reg_after_record_registers[r], k, pass, reads, misses);
+        wait_drained();
+        check_registers_against_model();
+        if (r == 0 && sdw_model_ovf_high_water() < 8)
+          fail($sformatf("reg_after_record: model high water %0d after the adds, at least 8 intended",
+                         sdw_model_ovf_high_water()));
+      end
     end
   end
 
   // Reads before, right after and later than beat 0 of a record that changed
-  // the field
+  // the field, those right after for acceptances in both phases
   foreach (reg_after_record_fields[f]) begin
     if (!reg_after_record_fields[f].reach) continue;
-    decisive += reg_after_record_fields[f].following;
-    if (reg_after_record_fields[f].early == 0 || reg_after_record_fields[f].following == 0 ||
-        reg_after_record_fields[f].late == 0)
-      fail($sformatf("reg_after_record: %s changed under %0d reads up to the cycle beat 0 was first valid, %0d in the cycle after and %0d later, none may be 0",
+    decisive += reg_after_record_fields[f].following_even + reg_after_record_fields[f].following_odd;
+    if (reg_after_record_fields[f].early == 0 || reg_after_record_fields[f].following_even == 0 ||
+        reg_after_record_fields[f].following_odd == 0 || reg_after_record_fields[f].late == 0)
+      fail($sformatf("reg_after_record: %s changed under %0d reads up to the cycle beat 0 was first valid, %0d and %0d in the cycle after (acceptance in even and odd cycles from reset) and %0d later, none may be 0",
                      reg_after_record_fields[f].name, reg_after_record_fields[f].early,
-                     reg_after_record_fields[f].following, reg_after_record_fields[f].late));
+                     reg_after_record_fields[f].following_even, reg_after_record_fields[f].following_odd,
+                     reg_after_record_fields[f].late));
   end
   $display("INFO %s: %0d reads at %0d to %0d cycles after the acceptance, %0d fields outside the model's bounds, %0d changed fields read in the cycle after beat 0",
            test, reads, RegAfterRecordFirst, RegAfterRecordLast, misses, decisive);
