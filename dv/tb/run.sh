@@ -75,6 +75,7 @@ declare -A seeds=(
   [hold_release_order]=63
   [switch_drain]=64
   [deep_modify_next]=65
+  [reg_after_record]=66
   [counter_edges]=67
 )
 order="uc1_mixed drain modify_stream errors corners backpressure burst reset fill"
@@ -89,7 +90,7 @@ order+=" stop_port_share stop_snapshot stop_fast stop_sweep stop_empty_reset sto
 order+=" out_room_replay key_extremes refill_head_switch ingress_held_start"
 order+=" stale_behind_error modify_wrap_next slide_loss_clear stash_high_water"
 order+=" undefined_side_refill bank_modify_rounds hold_release_order switch_drain"
-order+=" deep_modify_next counter_edges"
+order+=" deep_modify_next reg_after_record counter_edges"
 tests=${TESTS:-$order}
 
 cd "$root"
