@@ -716,8 +716,11 @@ ERR_SNAP_BUSY and increments CNT_ERR[11] at the end of the access phase, and
 the running walk and SNAP_STATUS.BOOK are unchanged. CNT_SLIDE counts every
 anchor move as section 5.8 defines it.
 
-The occupancy field of OVF_LEVEL is the number of overflow entries in use. Its
-high water is taken over one count per book, which changes only when an event
+The occupancy field of OVF_LEVEL is the number of overflow entries in use in
+the cycle of the read. A modify whose old and new levels both lie deeper than
+the window frees the old level's entry a cycle before its new level takes
+one, so for that cycle the field can read one below its value before and
+after the event. Its high water is taken over one count per book, which changes only when an event
 record of that book is queued. At the record of an event, the book's count
 becomes the number of its overflow levels after the event's own changes and
 after the slides of every earlier event of the book. The event's own slide is

@@ -321,6 +321,19 @@ deep_modify_next       65    Modifies whose two levels lie past the  Paced, late
                              or a lone level moved in a full store,  stale after an error only
                              and adds of books 4 to 7 in every
                              other start slot
+reg_after_record       66    One event of book 1 at a time: adds     Every field between the
+                             past the window, a modify, execute,     model's values before and
+                             delete, undefined type, duplicate add   after the event, equal to the
+                             and clear, each with one read of        value after once beat 0 has
+                             OVF_LEVEL, a counter or ERR_STATUS 3    been valid, reads in the
+                             to 16 cycles after acceptance, in both  cycle after beat 0
+                             start slot phases
+counter_edges          67    Single beats and walks of an empty      CNT_EVENTS counts a beat from
+                             book, with reads and COUNTER_CLEAR      the cycle after acceptance,
+                             swept around each acceptance and each   CNT_SNAPSHOT counts a walk
+                             walk's end                              exactly when BUSY reads 0,
+                                                                     clears meet both as the
+                                                                     Registers section states
 =====================  ====  ======================================  ==============================
 
 The slide checks of the tests above are listed in the table below.

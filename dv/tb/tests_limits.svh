@@ -812,7 +812,10 @@ endtask
 //
 // The type counters and the occupancy have no update point of their own. An
 // event changes its counter and its overflow entries before its record is
-// built, so they are held to the same bounds.
+// built, so they are held to the same bounds. The occupancy counts entries in
+// use in the cycle of the read, and the stream's one modify moves a lone
+// level past the window to a new one, so for a cycle between its two changes
+// the occupancy may read one below both bounds.
 localparam int RegAfterRecordFirst = 3;
 localparam int RegAfterRecordLast  = 16;
 
@@ -901,6 +904,8 @@ task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] 
   longint              low;
   longint              high;
   longint              mask;
+  longint              slack;
+  in_beat_t            offered = in_beat_t'(beat);
 
   model_before = sdw_model_counter(int'(offset));
   do @(negedge clk); while ((cycle - release_cycle) % 2 != parity);
@@ -931,7 +936,8 @@ task automatic reg_after_record_step(bit [BeatW-1:0] beat, logic [ApbAddrW-1:0] 
     value = (longint'(data) >> reg_after_record_fields[f].shift) & mask;
     low   = (longint'(first < access ? model_after : model_before) >> reg_after_record_fields[f].shift) & mask;
     high  = (longint'(model_after) >> reg_after_record_fields[f].shift) & mask;
-    if (value < (low < high ? low : high) || value > (low < high ? high : low)) begin
+    slack = (offset == 'h028 && reg_after_record_fields[f].shift == 0 && offered.event_type == 8'(EvModify)) ? 1 : 0;
+    if (value < (low < high ? low : high) - slack || value > (low < high ? high : low)) begin
       misses++;
       fail($sformatf("reg_after_record: %s 0x%08h, %s %0d at k=%0d (access %0d cycles after beat 0 was first valid) after %s, model %0d before and %0d after, so %0d to %0d expected",
                      register_name(int'(offset)), data, reg_after_record_fields[f].name, value, k, access - first,

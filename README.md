@@ -82,7 +82,7 @@ minutes, of which `make test` took 5 and `make mutants` 4.
 The figures below come from `make test` (top-level tests in `dv/tb`, unit
 tests in `dv/unit`) on fixed seeds. Every record of every top-level test is
 compared bit for bit with the C reference model, and every record of every
-top-level test equals it. Twenty-five top-level tests fail on figures and are
+top-level test equals it. Twenty-three top-level tests fail on figures and are
 reported as known failures (`dv/tb/known_failures`, listed in
 `doc/known_issues.rst`). Such a test counts as known only while it has no
 record mismatch, no other failed check and no checker stop. The main open
@@ -96,6 +96,7 @@ full input rate their backlog holds the input off and delays other books
 | Events in the mixed 16-book test                              | 1,000,000         | 1,000,000, all records exact (`uc1_mixed`) |
 | Accept-to-record latency, input at one per 2 cycles           | at most 10 cycles | 9 cycles (`uc1_mixed`)                    |
 | Latency of a back-to-back input burst                         | at most 10 cycles | 10 cycles (`burst`)                       |
+| Latency behind a modify whose two levels lie past the window  | at most 10 cycles | 10 cycles, with and without an error (`deep_modify_next`, `modify_wrap_next`) |
 | Offered beats held off at one event per 2 cycles, mixed test  | none              | none (`uc1_mixed`)                        |
 | Level 32 shown again after a delete or execute                | at most 8 cycles  | no visible deficit (`drain`)              |
 | Level 32 shown again after a price-changing modify            | at most 8 cycles  | 2,936 of 19,951 modifies left a deficit, each of 1 cycle (`modify_stream`) |
