@@ -74,8 +74,9 @@ latch, combinational loop or undriven net. `make mutants` applies each of the
 30 one-line faults of `dv/mutants/table.csv` to a copy of the design and runs
 the check its row names, and it fails when a row that is not waived survives or
 ends in an error. `.ci/run` installs what is missing and runs the same command.
-In a clean clone with an empty HOME on an idle 8-core machine it took 10
-minutes, of which `make test` took 5 and `make mutants` 4.
+In a clean clone with an empty HOME on an 8-core machine that was also
+running `make synth` on 3 cores it took 14 minutes, of which `make test` took
+8 and `make mutants` 5.
 
 ## Measured results
 
