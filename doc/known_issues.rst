@@ -83,17 +83,17 @@ reasoning or by a probe. Each line gives the reason. Figures come from
      - The whole block misses the 400 MHz clock in synthesis.
      - ``make synth`` synthesizes each unit alone, the refill context apart
        from the scheduler, and times the joined netlist at the ASAP7 slow
-       corner. On the current design it gives 1,791,726 cells, 182,102
-       flops, 1,176 RAM macros and 911,747 um². The worst flop-to-flop slack
-       is -2,564.8 ps, from the registered side of the level store's S+5
+       corner. On the current design it gives 1,794,346 cells, 182,093
+       flops, 1,176 RAM macros and 911,661 um². The worst flop-to-flop slack
+       is -2,373.7 ps, from the registered side of the level store's S+5
        result (``a_side_s5``) into the returned-level registers of every
-       refill context. The worst path into a macro is -16,748.4 ps, from a
+       refill context. The worst path into a macro is -16,631.8 ps, from a
        refill context's slot key to a level store read address, and the worst
-       path out of a macro -2,439.1 ps, from a leaf bitmap word into the same
+       path out of a macro -2,248.0 ps, from a leaf bitmap word into the same
        refill registers. Paths at macro pins are timed before any buffering,
        so those figures are pessimistic, but all three run through the refill
        contexts' multiplexers and need an RTL change. Inputs to flops have
-       +939.7 ps and flops to outputs +858.5 ps. The first run, on the
+       +896.5 ps and flops to outputs +833.9 ps. The first run, on the
        design of the previous round, failed on the same paths. ``make pnr``
        does not exist yet. This item has had more than two attempts.
    * - K5

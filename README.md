@@ -120,11 +120,11 @@ below.
 
 | Result                              | Target      | Measured                                   |
 |-------------------------------------|-------------|--------------------------------------------|
-| Cells, flops, RAM macros            | none stated | 1,791,726, 182,102, 1,176                  |
-| Area                                | none stated | 911,747 um²                                |
-| Worst setup slack, flop to flop     | 0 ps or more | -2,564.8 ps, level store result into the refill contexts (K4) |
-| Worst setup slack, into a RAM macro | 0 ps or more | -16,748.4 ps, refill context key to a level store read address (K4) |
-| Worst setup slack, inputs and outputs | 0 ps or more | +939.7 ps and +858.5 ps                  |
+| Cells, flops, RAM macros            | none stated | 1,794,346, 182,093, 1,176                  |
+| Area                                | none stated | 911,661 um²                                |
+| Worst setup slack, flop to flop     | 0 ps or more | -2,373.7 ps, level store result into the refill contexts (K4) |
+| Worst setup slack, into a RAM macro | 0 ps or more | -16,631.8 ps, refill context key to a level store read address (K4) |
+| Worst setup slack, inputs and outputs | 0 ps or more | +896.5 ps and +833.9 ps                  |
 
 Paths that end on RAM macro pins are listed apart by `syn/report.sh`,
 because synthesis does not buffer them, and they are timed only after
