@@ -123,7 +123,7 @@ module sdw_egress
     top_beat.kind       = RecTop;
     top_beat.event_type = ev.event_type;
     top_beat.side       = event_side;
-    top_beat.book       = ev.book;
+    top_beat.book       = book_field_t'(ev.book);
     top_beat.stale      = ev.stale;
     top_beat.crossed    = crossed;
     top_beat.rejected   = ev.drop;
@@ -182,7 +182,7 @@ module sdw_egress
     delta_beat.kind       = RecDelta;
     delta_beat.num_levels = (keep0 && keep1) ? 2'd2 : 2'd1;
     delta_beat.side       = event_side;
-    delta_beat.book       = ev.book;
+    delta_beat.book       = book_field_t'(ev.book);
     delta_beat.seq_num    = ev.seq_num;
     if (keep0) begin
       delta_beat.level0 = delta_level(event_side, change0.key, change0.qty, change0.count);
@@ -274,7 +274,7 @@ module sdw_egress
   always_comb begin
     snap_mark = snap_mark_record_t'(snap_beat);
     if ((snap_mark.kind == RecSnapBegin) || (snap_mark.kind == RecSnapEnd)) begin
-      snap_mark.seq_num = last_seq_q[snap_mark.book];
+      snap_mark.seq_num = last_seq_q[book_t'(snap_mark.book)];
     end
   end
 

@@ -11,20 +11,34 @@ package sdw_pkg;
   // ---------------------------------------------------------------------------
   // Sizes
   // ---------------------------------------------------------------------------
+`ifdef SDW_REDUCED
+  // Reduced size
+  localparam int unsigned NumBooks       = 2;
+  localparam int unsigned LadderVisible  = 8;
+  localparam int unsigned WindowKeys     = 1024;
+  localparam int unsigned OrdSetsPerHalf = 512;
+  localparam int unsigned StashEntries   = 4;
+  localparam int unsigned OvfEntries     = 32;
+`else
   localparam int unsigned NumBooks       = 16;
-  localparam int unsigned BookW          = 4;
+  localparam int unsigned LadderVisible  = 32;
+  localparam int unsigned WindowKeys     = 4096;
+  localparam int unsigned OrdSetsPerHalf = 8192;
+  localparam int unsigned StashEntries   = 16;
+  localparam int unsigned OvfEntries     = 256;
+`endif
+
+  localparam int unsigned BookW          = $clog2(NumBooks);
   localparam int unsigned NumBookSides   = 2 * NumBooks;
   localparam int unsigned BookSideW      = BookW + 1;
 
-  localparam int unsigned LadderVisible  = 32;
   localparam int unsigned LadderReserve  = 2;
   localparam int unsigned LadderDepth    = LadderVisible + LadderReserve;
-  localparam int unsigned LadderCountW   = 6;
+  localparam int unsigned LadderCountW   = $clog2(LadderDepth + 1);
 
-  localparam int unsigned WindowKeys     = 4096;
-  localparam int unsigned SlotW          = 12;
+  localparam int unsigned SlotW          = $clog2(WindowKeys);
   localparam int unsigned LeafBits       = 64;
-  localparam int unsigned LeafBitW       = 6;
+  localparam int unsigned LeafBitW       = $clog2(LeafBits);
   localparam int unsigned LeafWords      = WindowKeys / LeafBits;
   localparam int unsigned LeafWordW      = SlotW - LeafBitW;
   localparam int unsigned LevelBanks     = 2;
@@ -33,36 +47,34 @@ package sdw_pkg;
   localparam int unsigned AnchorOffset   = 320;
   localparam int unsigned AnchorStep     = 64;
 
-  localparam int unsigned OrdSetsPerHalf = 8192;
-  localparam int unsigned OrdSetW        = 13;
+  localparam int unsigned OrdSetW        = $clog2(OrdSetsPerHalf);
   localparam int unsigned OrdWays        = 4;
-  localparam int unsigned OrdWayW        = 2;
-  localparam int unsigned StashEntries   = 16;
-  localparam int unsigned StashIdxW      = 4;
-
-  localparam int unsigned OvfEntries     = 256;
+  localparam int unsigned OrdWayW        = $clog2(OrdWays);
+  localparam int unsigned StashIdxW      = $clog2(StashEntries);
 
   // ---------------------------------------------------------------------------
   // Field widths
   // ---------------------------------------------------------------------------
-  localparam int unsigned PriceW    = 32;
-  localparam int unsigned KeyW      = 33;
+  localparam int unsigned PriceW     = 32;
+  localparam int unsigned KeyW       = 33;
   // Keys run from -2^31 to 2^31 and anchors from -2^31 - 320 to 2^31 - 320,
   // so a key less an anchor reaches 2^32 + 320 and needs one bit more than a key
-  localparam int unsigned OffsetW   = KeyW + 1;
-  localparam int unsigned QtyW      = 32;
-  localparam int unsigned DeltaQtyW = 33;
-  localparam int unsigned CountW    = 16;
-  localparam int unsigned SeqW      = 32;
-  localparam int unsigned StampW    = 64;
-  localparam int unsigned OrderIdW  = 64;
-  localparam int unsigned EpochW    = 4;
-  localparam int unsigned BeatW     = 256;
+  localparam int unsigned OffsetW    = KeyW + 1;
+  localparam int unsigned QtyW       = 32;
+  localparam int unsigned DeltaQtyW  = 33;
+  localparam int unsigned CountW     = 16;
+  localparam int unsigned SeqW       = 32;
+  localparam int unsigned StampW     = 64;
+  localparam int unsigned OrderIdW   = 64;
+  localparam int unsigned EpochW     = 4;
+  localparam int unsigned BookFieldW = 4;
+  localparam int unsigned BeatW      = 256;
 
-  localparam int unsigned ApbAddrW  = 12;
-  localparam int unsigned ApbDataW  = 32;
+  localparam int unsigned ApbAddrW   = 12;
+  localparam int unsigned ApbDataW   = 32;
 
   typedef logic [BookW-1:0]      book_t;
+  typedef logic [BookFieldW-1:0] book_field_t;
   typedef logic [BookSideW-1:0]  book_side_t;
   typedef logic [PriceW-1:0]     price_t;
   typedef logic [KeyW-1:0]       key_t;
@@ -158,7 +170,7 @@ package sdw_pkg;
     logic          rejected;      // [13]
     logic          crossed;       // [12]
     logic          stale;         // [11]
-    book_t         book;          // [10:7]
+    book_field_t   book;          // [10:7]
     logic          side;          // [6]
     event_type_e   event_type;    // [5:3]
     record_kind_e  kind;          // [2:0]
@@ -176,7 +188,7 @@ package sdw_pkg;
     delta_level_t  level0;        // [159:64]
     seq_t          seq_num;      // [63:32]
     logic [21:0]   reserved;      // [31:10]
-    book_t         book;          // [9:6]
+    book_field_t   book;          // [9:6]
     logic          side;          // [5]
     logic [1:0]    num_levels;    // [4:3]
     record_kind_e  kind;          // [2:0]
@@ -189,7 +201,7 @@ package sdw_pkg;
     price_t        price;         // [63:32]
     count_t        count;         // [31:16]
     logic [4:0]    reserved_low;  // [15:11]
-    book_t         book;          // [10:7]
+    book_field_t   book;          // [10:7]
     logic          side;          // [6]
     logic [2:0]    reserved_kind; // [5:3]
     record_kind_e  kind;          // [2:0]
@@ -202,7 +214,7 @@ package sdw_pkg;
     logic [31:0]   reserved_mid;  // [95:64]
     seq_t          seq_num;      // [63:32]
     logic [20:0]   reserved_low;  // [31:11]
-    book_t         book;          // [10:7]
+    book_field_t   book;          // [10:7]
     logic [3:0]    reserved_kind; // [6:3]
     record_kind_e  kind;          // [2:0]
   } snap_mark_record_t;
@@ -374,7 +386,7 @@ package sdw_pkg;
   // ---------------------------------------------------------------------------
   // Overflow store
   // ---------------------------------------------------------------------------
-  localparam int unsigned OvfIdxW     = 8;
+  localparam int unsigned OvfIdxW     = $clog2(OvfEntries);
   localparam int unsigned OvfLatency  = 2;
 
   typedef enum logic [2:0] {
@@ -438,17 +450,24 @@ package sdw_pkg;
 
   // Order table candidate sets, one per half
   function automatic ord_set_t fold_id(input order_id_t id);
-    return id[12:0] ^ id[25:13] ^ id[38:26] ^ id[51:39] ^ {1'b0, id[63:52]};
+    ord_set_t folded;
+    folded = '0;
+    for (int unsigned lsb = 0; lsb < OrderIdW; lsb += OrdSetW) begin
+      folded ^= ord_set_t'(id >> lsb);
+    end
+    return folded;
   endfunction
 
   function automatic ord_set_t ord_hash0(input book_t book, input order_id_t id);
-    return fold_id(id) ^ {book, 9'd0};
+    return fold_id(id) ^ {book, {(OrdSetW - BookW) {1'b0}}};
   endfunction
 
   function automatic ord_set_t ord_hash1(input book_t book, input order_id_t id);
     order_id_t mixed;
-    mixed = id ^ {id[40:0], 23'd0} ^ {17'd0, id[63:17]};
-    return fold_id(mixed) ^ {book[0], book[1], book[2], book[3], 9'd0} ^ 13'h1a5b;
+    book_t     reversed;
+    mixed    = id ^ {id[40:0], 23'd0} ^ {17'd0, id[63:17]};
+    reversed = {<<{book}};
+    return fold_id(mixed) ^ {reversed, {(OrdSetW - BookW) {1'b0}}} ^ ord_set_t'(13'h1a5b);
   endfunction
 
   /* verilator lint_on UNUSEDPARAM */

@@ -350,7 +350,7 @@ module sdw_snap_queue
     level_beat       = '0;
     level_beat.kind  = RecSnapLevel;
     level_beat.side  = head_ctrl.side;
-    level_beat.book  = walk_queue_book;
+    level_beat.book  = book_field_t'(walk_queue_book);
     level_beat.count = head_data.count;
     level_beat.price = key_to_price(head_ctrl.side, head_data.key);
     level_beat.qty   = head_data.qty;
@@ -358,7 +358,7 @@ module sdw_snap_queue
 
     mark_beat        = '0;
     mark_beat.kind   = head_ctrl.kind;
-    mark_beat.book   = walk_queue_book;
+    mark_beat.book   = book_field_t'(walk_queue_book);
     if (head_ctrl.kind == RecSnapEnd) begin
       mark_beat.bid_levels = level_count_q[SideBid];
       mark_beat.ask_levels = level_count_q[SideAsk];
