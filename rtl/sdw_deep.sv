@@ -34,10 +34,10 @@ module sdw_deep
     output logic          deep_sched_b_wrap_s6,
 
     // Summary bitmap
-    output leaf_bits_t [NumBookSides-1:0] deep_sched_summary,
+    output summary_t   [NumBookSides-1:0] deep_sched_summary,
     input  logic                          sched_deep_clear_valid,
     input  book_side_t                    sched_deep_clear_side,
-    input  leaf_bits_t                    sched_deep_clear_mask,
+    input  summary_t                      sched_deep_clear_mask,
 
     // Find-next
     input  logic                  sched_deep_find_valid_f0,
@@ -87,7 +87,7 @@ module sdw_deep
   // ---------------------------------------------------------------------------
   // Summary bitmap
   // ---------------------------------------------------------------------------
-  leaf_bits_t [NumBookSides-1:0] summary_q;
+  summary_t [NumBookSides-1:0] summary_q;
 
   assign deep_sched_summary = summary_q;
 
@@ -529,9 +529,9 @@ module sdw_deep
     leaf_bits_t            word;
     store_level_t          old_level;
     logic         [QtyW:0] sum;
-    leaf_word_t            bit_index;
+    leaf_bit_t             bit_index;
 
-    bit_index = leaf_word_t'(change.key[LeafBitW-1:0]);
+    bit_index = change.key[LeafBitW-1:0];
     word      = gate ? word_in : '0;
     old_level = word[bit_index] ? stored : '0;
     sum       = {1'b0, old_level.qty} + {1'b0, change.dqty[QtyW-1:0]};
@@ -648,7 +648,7 @@ module sdw_deep
   // Summary update
   // ---------------------------------------------------------------------------
   // A slide clears only words that no write in the same cycle touches
-  leaf_bits_t [NumBookSides-1:0] summary_next;
+  summary_t [NumBookSides-1:0] summary_next;
 
   always_comb begin
     summary_next = summary_q;

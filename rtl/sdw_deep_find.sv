@@ -21,7 +21,7 @@ module sdw_deep_find
     // The start key itself is searched too
     input logic                  sched_find_first_f0,
 
-    input leaf_bits_t [NumBookSides-1:0] deep_find_summary,
+    input summary_t   [NumBookSides-1:0] deep_find_summary,
     input logic                          deep_find_write_valid,
     input book_side_t                    deep_find_write_side,
     input leaf_word_t                    deep_find_write_word,
@@ -45,12 +45,24 @@ module sdw_deep_find
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  // Bits whose index has bit b set, for the one-hot to binary encode
-  function automatic leaf_bits_t [LeafBitW-1:0] index_masks();
-    leaf_bits_t [LeafBitW-1:0] masks;
-    leaf_word_t                index;
-    for (int i = 0; i < LeafBits; i++) begin
+  // Bits whose index has bit b set, for the one-hot to binary encodes
+  function automatic summary_t [LeafWordW-1:0] word_masks();
+    summary_t   [LeafWordW-1:0] masks;
+    leaf_word_t                 index;
+    for (int i = 0; i < LeafWords; i++) begin
       index = leaf_word_t'(i);
+      for (int b = 0; b < LeafWordW; b++) begin
+        masks[b][i] = index[b];
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic leaf_bits_t [LeafBitW-1:0] bit_masks();
+    leaf_bits_t [LeafBitW-1:0] masks;
+    leaf_bit_t                 index;
+    for (int i = 0; i < LeafBits; i++) begin
+      index = leaf_bit_t'(i);
       for (int b = 0; b < LeafBitW; b++) begin
         masks[b][i] = index[b];
       end
@@ -58,33 +70,34 @@ module sdw_deep_find
     return masks;
   endfunction
 
-  localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
+  localparam summary_t [LeafWordW-1:0] WordMask = word_masks();
+  localparam leaf_bits_t [LeafBitW-1:0] BitMask = bit_masks();
 
   // Index of the lowest set bit. The bit is isolated by a two's complement
   // and then encoded, which keeps the depth to the log of the word width.
-  function automatic leaf_word_t first_word(input leaf_bits_t bits);
-    leaf_bits_t lowest;
+  function automatic leaf_word_t first_word(input summary_t bits);
+    summary_t lowest;
     first_word = '0;
-    lowest = bits & (~bits + leaf_bits_t'(1));
+    lowest = bits & (~bits + summary_t'(1));
     if (bits != '0) begin
-      for (int b = 0; b < LeafBitW; b++) begin
-        first_word[b] = |(lowest & IndexMask[b]);
+      for (int b = 0; b < LeafWordW; b++) begin
+        first_word[b] = |(lowest & WordMask[b]);
       end
     end
   endfunction
 
   // Whether a word has two or more bits set, reduced as a tree of pairs
-  function automatic logic several_bits(input leaf_bits_t bits);
-    leaf_bits_t any;
-    leaf_bits_t several;
-    leaf_bits_t any_next;
-    leaf_bits_t several_next;
+  function automatic logic several_bits(input summary_t bits);
+    summary_t any;
+    summary_t several;
+    summary_t any_next;
+    summary_t several_next;
     any     = bits;
     several = '0;
-    for (int l = 0; l < LeafBitW; l++) begin
+    for (int l = 0; l < LeafWordW; l++) begin
       any_next     = '0;
       several_next = '0;
-      for (int i = 0; i < (LeafBits >> (l + 1)); i++) begin
+      for (int i = 0; i < (LeafWords >> (l + 1)); i++) begin
         any_next[i]     = any[2*i] | any[2*i+1];
         several_next[i] = several[2*i] | several[2*i+1] | (any[2*i] & any[2*i+1]);
       end
@@ -104,10 +117,10 @@ module sdw_deep_find
   logic       first_f0;
   slot_t      inside_rel_f0;
   slot_t      start_rel_f0;
-  leaf_bits_t summary_f0;
-  leaf_bits_t rel_summary_f0;
-  leaf_bits_t after_inside_f0;
-  leaf_bits_t after_below_f0;
+  summary_t   summary_f0;
+  summary_t   rel_summary_f0;
+  summary_t   after_inside_f0;
+  summary_t   after_below_f0;
   leaf_word_t next_inside_f0;
   leaf_word_t next_below_f0;
   logic       several_inside_f0;
@@ -132,7 +145,7 @@ module sdw_deep_find
   // let the full-width compare pick the result at the F1 register. The
   // 34-bit subtraction then runs beside the scan instead of ahead of it.
   always_comb begin
-    for (int j = 0; j < LeafBits; j++) begin
+    for (int j = 0; j < LeafWords; j++) begin
       rel_summary_f0[j] = summary_f0[leaf_word_t'(j)+anchor_word_f0];
       after_inside_f0[j] = rel_summary_f0[j] && (leaf_word_t'(j) > inside_rel_f0[SlotW-1:LeafBitW]);
       after_below_f0[j] = rel_summary_f0[j] && (j != 0);
@@ -216,7 +229,7 @@ module sdw_deep_find
 
   leaf_word_t start_word_f1;
   leaf_word_t read_word_f1;
-  leaf_bits_t summary_f1;
+  summary_t   summary_f1;
 
   assign start_word_f1      = start_rel_f1[SlotW-1:LeafBitW] + anchor_word_f1;
   assign read_word_f1       = read_rel_f1 + anchor_word_f1;
@@ -267,7 +280,7 @@ module sdw_deep_find
   typedef struct packed {
     count_t                    num;
     logic                      more;
-    leaf_word_t [FindKeys-1:0] bits;
+    leaf_bit_t  [FindKeys-1:0] bits;
   } word_hits_t;
 
   function automatic count_t count_sum(input count_t low, input count_t high);
@@ -320,7 +333,7 @@ module sdw_deep_find
     // Encode
     for (int k = 0; k < FindKeys; k++) begin
       for (int b = 0; b < LeafBitW; b++) begin
-        result.bits[k][b] = |(hit[k] & IndexMask[b]);
+        result.bits[k][b] = |(hit[k] & BitMask[b]);
       end
     end
     result.num  = prefix[LeafBits-1];
@@ -339,8 +352,8 @@ module sdw_deep_find
 
   always_comb begin
     for (int i = 0; i < LeafBits; i++) begin
-      start_keep_f2[i] = gate0_f2 && ((leaf_word_t'(i) > start_rel_f2[LeafBitW-1:0]) ||
-                                      (first_f2 && (leaf_word_t'(i) == start_rel_f2[LeafBitW-1:0])));
+      start_keep_f2[i] = gate0_f2 && ((leaf_bit_t'(i) > start_rel_f2[LeafBitW-1:0]) ||
+                                      (first_f2 && (leaf_bit_t'(i) == start_rel_f2[LeafBitW-1:0])));
     end
   end
 

@@ -54,10 +54,10 @@ module sdw_sched
     input  logic          deep_sched_b_wrap_s6,
 
     // Summary bitmap and leaf words
-    input  leaf_bits_t [NumBookSides-1:0] deep_sched_summary,
+    input  summary_t   [NumBookSides-1:0] deep_sched_summary,
     output logic                          sched_deep_clear_valid,
     output book_side_t                    sched_deep_clear_side,
-    output leaf_bits_t                    sched_deep_clear_mask,
+    output summary_t                      sched_deep_clear_mask,
     output logic                          sched_deep_leaf_valid,
     output book_side_t                    sched_deep_leaf_side,
     output leaf_word_t [             1:0] sched_deep_leaf_word,

@@ -37,7 +37,7 @@ module sdw_sched_move
     output logic                          move_sched_find_hold,
 
     // Summary bitmap and leaf words
-    input  leaf_bits_t [NumBookSides-1:0] deep_move_summary,
+    input  summary_t   [NumBookSides-1:0] deep_move_summary,
     output logic                          move_deep_leaf_valid,
     output book_side_t                    move_deep_leaf_side,
     output leaf_word_t [             1:0] move_deep_leaf_word,
@@ -71,7 +71,7 @@ module sdw_sched_move
     // Summary clear
     output logic       move_deep_clear_valid,
     output book_side_t move_deep_clear_side,
-    output leaf_bits_t move_deep_clear_mask
+    output summary_t   move_deep_clear_mask
 );
 
   // The round robin wraps by overflow of the context index
@@ -128,7 +128,7 @@ module sdw_sched_move
   level_t      [NumMovers-1:0]      ctx_write_level;
   mover_mask_t                      ctx_write_grant;
   mover_mask_t                      ctx_clear_valid;
-  leaf_bits_t  [NumMovers-1:0]      ctx_clear_mask;
+  summary_t    [NumMovers-1:0]      ctx_clear_mask;
   mover_mask_t                      ctx_clear_grant;
   mover_mask_t                      ctx_done_valid;
   mover_mask_t                      ctx_done_grant;

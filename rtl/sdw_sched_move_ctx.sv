@@ -16,8 +16,8 @@ module sdw_sched_move_ctx
     input  key_t       move_ctx_start_target,
     input  logic       move_ctx_start_write_valid,
     input  level_t     move_ctx_start_write_level,
-    input  leaf_bits_t move_ctx_start_summary,
-    input  leaf_bits_t move_ctx_summary,
+    input  summary_t   move_ctx_start_summary,
+    input  summary_t   move_ctx_summary,
     output logic       ctx_move_busy,
     output book_side_t ctx_move_side,
     output key_t       ctx_move_target,
@@ -53,7 +53,7 @@ module sdw_sched_move_ctx
 
     // Summary clear
     output logic       ctx_move_clear_valid,
-    output leaf_bits_t ctx_move_clear_mask,
+    output summary_t   ctx_move_clear_mask,
     input  logic       move_ctx_clear_grant,
 
     // Anchor switch
@@ -76,12 +76,24 @@ module sdw_sched_move_ctx
     leaf_bits_t bits;
   } queued_word_t;
 
-  // Bits whose index has bit b set, for the one-hot to binary encode
-  function automatic leaf_bits_t [LeafBitW-1:0] index_masks();
-    leaf_bits_t [LeafBitW-1:0] masks;
-    leaf_word_t                index;
-    for (int i = 0; i < LeafBits; i++) begin
+  // Bits whose index has bit b set, for the one-hot to binary encodes
+  function automatic summary_t [LeafWordW-1:0] word_masks();
+    summary_t   [LeafWordW-1:0] masks;
+    leaf_word_t                 index;
+    for (int i = 0; i < LeafWords; i++) begin
       index = leaf_word_t'(i);
+      for (int b = 0; b < LeafWordW; b++) begin
+        masks[b][i] = index[b];
+      end
+    end
+    return masks;
+  endfunction
+
+  function automatic leaf_bits_t [LeafBitW-1:0] bit_masks();
+    leaf_bits_t [LeafBitW-1:0] masks;
+    leaf_bit_t                 index;
+    for (int i = 0; i < LeafBits; i++) begin
+      index = leaf_bit_t'(i);
       for (int b = 0; b < LeafBitW; b++) begin
         masks[b][i] = index[b];
       end
@@ -89,21 +101,37 @@ module sdw_sched_move_ctx
     return masks;
   endfunction
 
-  localparam leaf_bits_t [LeafBitW-1:0] IndexMask = index_masks();
+  localparam summary_t [LeafWordW-1:0] WordMask = word_masks();
+  localparam leaf_bits_t [LeafBitW-1:0] BitMask = bit_masks();
 
-  // Index of the highest set bit, the deepest key or word. The bit is
+  // Index of the highest set bit, the deepest word or key. The bit is
   // isolated by an OR from the top down, in log depth.
-  function automatic leaf_word_t highest(input leaf_bits_t bits);
+  function automatic leaf_word_t highest_word(input summary_t words);
+    summary_t   above;
+    summary_t   top;
+    leaf_word_t index;
+    above = words;
+    for (int span = 1; span < LeafWords; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    top = words & ~(above >> 1);
+    for (int b = 0; b < LeafWordW; b++) begin
+      index[b] = |(top & WordMask[b]);
+    end
+    return index;
+  endfunction
+
+  function automatic leaf_bit_t highest_bit(input leaf_bits_t bits);
     leaf_bits_t above;
     leaf_bits_t top;
-    leaf_word_t index;
+    leaf_bit_t  index;
     above = bits;
     for (int span = 1; span < LeafBits; span = span * 2) begin
       above = above | (above >> span);
     end
     top = bits & ~(above >> 1);
     for (int b = 0; b < LeafBitW; b++) begin
-      index[b] = |(top & IndexMask[b]);
+      index[b] = |(top & BitMask[b]);
     end
     return index;
   endfunction
@@ -126,7 +154,7 @@ module sdw_sched_move_ctx
   level_t                        write_level_q;
 
   // Spill words, positions counted in words from the old anchor
-  leaf_bits_t                    word_mask_q;
+  summary_t                      word_mask_q;
   logic         [           1:0] leaf_open_q;
   leaf_word_t   [           1:0] leaf_pos_q;
   queued_word_t [QueueWords-1:0] queue_q;
@@ -151,8 +179,8 @@ module sdw_sched_move_ctx
   logic                          start_every;
   leaf_word_t                    start_words;
   leaf_word_t                    start_anchor_word;
-  leaf_bits_t                    start_relative;
-  leaf_bits_t                    start_leaving;
+  summary_t                      start_relative;
+  summary_t                      start_leaving;
 
   always_comb begin
     start_better = $signed(move_ctx_start_target) < $signed(move_ctx_start_anchor);
@@ -162,47 +190,47 @@ module sdw_sched_move_ctx
     start_every = start_distance[WordKeyW-1:LeafWordW] != '0;
     start_words = start_distance[LeafWordW-1:0];
     start_anchor_word = move_ctx_start_anchor[SlotW-1:LeafBitW];
-    for (int p = 0; p < LeafBits; p++) begin
+    for (int p = 0; p < LeafWords; p++) begin
       start_relative[p] = move_ctx_start_summary[leaf_word_t'(p)+start_anchor_word];
       start_leaving[p]  = start_every || ((LeafWordW + 1)'(p) + (LeafWordW + 1)'(start_words) >=
-                                          (LeafWordW + 1)'(LeafBits));
+                                          (LeafWordW + 1)'(LeafWords));
     end
   end
 
   // A write of the event before the trigger can still set a summary bit in
   // S+5, so the summary is taken again in S+6 and its new words join
-  leaf_bits_t late_relative;
-  leaf_bits_t late_leaving;
+  summary_t late_relative;
+  summary_t late_leaving;
 
   always_comb begin
-    for (int p = 0; p < LeafBits; p++) begin
+    for (int p = 0; p < LeafWords; p++) begin
       late_relative[p] = move_ctx_summary[leaf_word_t'(p)+anchor_q[SlotW-1:LeafBitW]];
       late_leaving[p]  = every_q || ((LeafWordW + 1)'(p) + (LeafWordW + 1)'(words_q) >=
-                                     (LeafWordW + 1)'(LeafBits));
+                                     (LeafWordW + 1)'(LeafWords));
     end
   end
 
   // ---------------------------------------------------------------------------
   // Leaf words
   // ---------------------------------------------------------------------------
-  leaf_bits_t       word_mask_next;
+  summary_t         word_mask_next;
   leaf_word_t       deep_pos;
   leaf_word_t       next_pos;
   logic             pair_wanted;
   logic       [1:0] leaf_pushed;
   word_key_t        anchor_word_key;
 
-  assign deep_pos = highest(word_mask_q);
-  assign next_pos = highest(word_mask_q & ~(leaf_bits_t'(1) << deep_pos));
-  assign pair_wanted = (word_mask_q & ~(leaf_bits_t'(1) << deep_pos)) != '0;
+  assign deep_pos = highest_word(word_mask_q);
+  assign next_pos = highest_word(word_mask_q & ~(summary_t'(1) << deep_pos));
+  assign pair_wanted = (word_mask_q & ~(summary_t'(1) << deep_pos)) != '0;
   assign anchor_word_key = anchor_q[KeyW-1:LeafBitW];
 
   always_comb begin
     word_mask_next = word_mask_q;
     if (fresh_q[0] && better_q) word_mask_next = word_mask_next | (late_relative & late_leaving);
     if (move_ctx_leaf_grant) begin
-      word_mask_next = word_mask_next & ~(leaf_bits_t'(1) << deep_pos) &
-                       ~(leaf_bits_t'(pair_wanted) << next_pos);
+      word_mask_next = word_mask_next & ~(summary_t'(1) << deep_pos) &
+                       ~(summary_t'(pair_wanted) << next_pos);
     end
   end
 
@@ -222,11 +250,11 @@ module sdw_sched_move_ctx
   // ---------------------------------------------------------------------------
   // Level reads
   // ---------------------------------------------------------------------------
-  leaf_word_t head_bit;
+  leaf_bit_t  head_bit;
   leaf_bits_t head_left;
   logic       head_pop;
 
-  assign head_bit = highest(queue_q[queue_head_q].bits);
+  assign head_bit = highest_bit(queue_q[queue_head_q].bits);
   assign head_left = queue_q[queue_head_q].bits & ~(leaf_bits_t'(1) << head_bit);
   assign head_pop = move_ctx_read_grant && (head_left == '0);
 

@@ -55,10 +55,10 @@ package sdw_sched_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Leaf words in the circular range [low, high), or every word
-  function automatic leaf_bits_t word_range(input leaf_word_t low, input leaf_word_t high,
-                                            input logic every);
-    leaf_bits_t mask;
-    for (int w = 0; w < LeafBits; w++) begin
+  function automatic summary_t word_range(input leaf_word_t low, input leaf_word_t high,
+                                          input logic every);
+    summary_t mask;
+    for (int w = 0; w < LeafWords; w++) begin
       if (low <= high) begin
         mask[w] = (leaf_word_t'(w) >= low) && (leaf_word_t'(w) < high);
       end else begin

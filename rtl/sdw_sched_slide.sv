@@ -32,7 +32,7 @@ module sdw_sched_slide
     input key_t       [NumBookSides-1:0] anchor_slide_key,
     input key_t       [NumBookSides-1:0] anchor_slide_guard_low,
     input key_t       [NumBookSides-1:0] anchor_slide_guard_high,
-    input leaf_bits_t [NumBookSides-1:0] deep_slide_summary,
+    input summary_t   [NumBookSides-1:0] deep_slide_summary,
     input logic       [NumBookSides-1:0] overflow_slide_best_valid,
     input key_t       [NumBookSides-1:0] overflow_slide_best_bound,
 
@@ -133,7 +133,7 @@ module sdw_sched_slide
   key_t       target;
   logic       trigger;
   logic       better;
-  leaf_bits_t leaving;
+  summary_t   leaving;
   logic       leaving_busy;
   logic       flight_busy;
   logic       trigger_better;

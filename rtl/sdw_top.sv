@@ -144,10 +144,10 @@ module sdw_top
   qty_t          deep_sched_b_qty_s6;
   count_t        deep_sched_b_count_s6;
   logic          deep_sched_b_wrap_s6;
-  leaf_bits_t [NumBookSides-1:0] deep_sched_summary;
+  summary_t   [NumBookSides-1:0] deep_sched_summary;
   logic          sched_deep_clear_valid;
   book_side_t    sched_deep_clear_side;
-  leaf_bits_t    sched_deep_clear_mask;
+  summary_t      sched_deep_clear_mask;
   logic          sched_deep_leaf_valid;
   book_side_t    sched_deep_leaf_side;
   leaf_word_t [1:0] sched_deep_leaf_word;

@@ -27,7 +27,7 @@ module sdw_move_ctx_sva
     input logic             move_ctx_clear_grant,
     input logic             move_ctx_done_grant,
     input logic             restore_write,
-    input leaf_bits_t       word_mask_q,
+    input summary_t         word_mask_q,
     input logic       [1:0] leaf_open_q,
     input logic       [2:0] queue_count_q,
     input logic             read_open_q,
