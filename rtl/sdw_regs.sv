@@ -79,7 +79,7 @@ module sdw_regs
   localparam int unsigned StashHighLsb     = 16;
   localparam int unsigned OvfHighLsb       = 16;
   localparam int unsigned OvfCountW        = OvfIdxW + 1;
-  localparam int unsigned NumBooksLo       = NumBooks / 2;
+  localparam int unsigned EpochWordBooks   = ApbDataW / EpochW;
   localparam int unsigned StashCountW      = StashIdxW + 1;
 
   // Event counters, the first eight in address order from CNT_EVENTS
@@ -356,6 +356,14 @@ module sdw_regs
   // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
+  // Epoch fields of books past the last are read as zero
+  epoch_t [2*EpochWordBooks-1:0] epoch_fields;
+
+  always_comb begin
+    epoch_fields               = '0;
+    epoch_fields[NumBooks-1:0] = ingress_epochs;
+  end
+
   always_comb begin
     apb_addr_hit  = 1'b1;
     apb_read_data = '0;
@@ -377,8 +385,8 @@ module sdw_regs
         apb_read_data[StashCountW-1:0]           = ordtab_regs_stash_count;
         apb_read_data[StashHighLsb+:StashCountW] = stash_high;
       end
-      AddrEpochLo:     apb_read_data = ingress_epochs[NumBooksLo-1:0];
-      AddrEpochHi:     apb_read_data = ingress_epochs[NumBooks-1:NumBooksLo];
+      AddrEpochLo:     apb_read_data = epoch_fields[EpochWordBooks-1:0];
+      AddrEpochHi:     apb_read_data = epoch_fields[2*EpochWordBooks-1:EpochWordBooks];
       AddrSnapCtrl:    apb_read_data[BookW-1:0] = snap_book_q;
       AddrSnapStatus: begin
         apb_read_data[0]                  = snap_busy;
