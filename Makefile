@@ -14,14 +14,14 @@ JOBS    ?= $(shell nproc)
 export JOBS
 export TMPDIR ?= /tmp
 
-.PHONY: all lint lint-lists lint-verilator lint-slang test elab clean
+.PHONY: all lint lint-lists lint-verilator lint-slang lint-reduced test elab clean
 
 all: lint test elab
 
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-lists lint-verilator lint-slang
+lint: lint-lists lint-verilator lint-slang lint-reduced
 
 # Every RTL and checker file must be in its list, or it escapes every flow.
 lint-lists:
@@ -42,6 +42,12 @@ lint-verilator:
 lint-slang:
 	@echo "lint: slang -Werror --top $(TOP) -f $(RTL_F) -f $(SVA_F)"
 	@slang -q -Werror --top $(TOP) -f $(RTL_F) -f $(SVA_F)
+
+# Reduced size
+lint-reduced:
+	@echo "lint: verilator and slang as above with -D SDW_REDUCED"
+	@verilator --lint-only -Wall -DSDW_REDUCED --top-module $(TOP) -f $(RTL_F)
+	@slang -q -Werror -D SDW_REDUCED --top $(TOP) -f $(RTL_F) -f $(SVA_F)
 
 # -----------------------------------------------------------------------------
 # Tests

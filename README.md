@@ -67,7 +67,8 @@ ccache and Python 3. The test command is:
 make -k lint test elab mutants
 ```
 
-`make lint` runs Verilator `-Wall` and slang on the shipped design, `make test`
+`make lint` runs Verilator `-Wall` and slang on the shipped design, at full size
+and at the reduced size that the define `SDW_REDUCED` selects, `make test`
 runs every unit test and the top-level tests and ends with `test: N passed, N
 failed`, and `make elab` reads the whole design into Yosys and fails on any
 latch, combinational loop or undriven net. `make mutants` applies each of the
