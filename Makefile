@@ -200,3 +200,51 @@ mutants-proofs:
 	MUTANT_TIMEOUT=7200 scripts/mutants_run.sh --tests eqy:refill_tail_default M12 || status=1; \
 	MUTANT_TIMEOUT=7200 scripts/mutants_run.sh --tests eqy:find_first_word M26 || status=1; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Layout
+# -----------------------------------------------------------------------------
+# Each unit is laid out alone against the block's SDC, because sdw_top holds
+# no logic of its own. Units past 40,000 cells at full size are laid out at
+# the reduced size of sdw_pkg.
+PNR_WORK    := $(CURDIR)/$(BUILD)/pnr
+PNR_FULL    := sdw_regs sdw_ingress
+PNR_REDUCED := sdw_egress sdw_ordtab sdw_ovf sdw_deep sdw_ladder sdw_sched
+PNR_UNITS   := $(PNR_FULL) $(PNR_REDUCED)
+PNR_CORES   ?= $(JOBS)
+PNR_MAKE     = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+               NUM_CORES=$(PNR_CORES) WORK_HOME=$(@D) DESIGN_NAME=$* \
+               SDW_SIZE=$(if $(filter $*,$(PNR_FULL)),full,reduced) VERILOG_TOP_PARAMS="$(UNIT_PARAMS_$*)"
+
+.PHONY: pnr
+
+# A failed check is kept as check.failed.log, so the next run lays the unit
+# out again
+pnr: $(foreach unit,$(PNR_UNITS),$(PNR_WORK)/$(unit)/check.log)
+	@status=0; \
+	for unit in $(PNR_UNITS); do \
+	  log=$(PNR_WORK)/$$unit/check.log; \
+	  echo "pnr: $$unit"; \
+	  sed -n '/^summary$$/,$$p' $$log | tail -n +2 | sed 's/^/  /'; \
+	  if ! grep -q '^verdict pass$$' $$log; then \
+	    mv $$log $(PNR_WORK)/$$unit/check.failed.log; status=1; \
+	  fi; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "pnr: failed"; else echo "pnr: passed"; fi; \
+	exit $$status
+
+.SECONDEXPANSION:
+$(PNR_WORK)/%/check.log: $$(shell syn/unit_files.sh $$*) syn/config.mk syn/constraint.sdc \
+    syn/pnr_check.tcl | synth-tools
+	@rm -rf $(@D)
+	@mkdir -p $(@D)
+	@echo "pnr: unit $* (log in $(BUILD)/pnr/$*/flow.log)"
+	@if $(PNR_MAKE) VERILOG_FILES="$(addprefix $(CURDIR)/,$(filter rtl/%,$^))" finish \
+	    > $(@D)/flow.log 2>&1; then \
+	  $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl > $@.tmp 2>&1 || \
+	    printf 'summary\nverdict fail: the check script stopped\n' >> $@.tmp; \
+	  mv $@.tmp $@; \
+	else \
+	  tail -n 20 $(@D)/flow.log; \
+	  printf 'summary\nverdict fail: the flow stopped before the final layout\n' > $@; \
+	fi

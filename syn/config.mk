@@ -4,13 +4,16 @@
 
 SDW_ROOT := $(abspath $(dir $(DESIGN_CONFIG))/..)
 
+# Full or reduced size of the package
+SDW_SIZE ?= full
+
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
 export PLATFORM           = asap7
 export DESIGN_NAME       ?= sdw_top
 export VERILOG_FILES     ?= $(addprefix $(SDW_ROOT)/,$(shell grep -v '^//' $(SDW_ROOT)/rtl/sdw.f))
-export VERILOG_DEFINES    = -D SDW_ASAP7_MACROS
+export VERILOG_DEFINES    = -D SDW_ASAP7_MACROS $(if $(filter reduced,$(SDW_SIZE)),-D SDW_REDUCED)
 export SDC_FILE           = $(SDW_ROOT)/syn/constraint.sdc
 
 # -----------------------------------------------------------------------------
@@ -45,3 +48,11 @@ export CORNER             = WC
 export CORNERS            = WC BC
 export WC_LIB_FILES       = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES       = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION  ?= 40
+
+# Timing repair works on every violating endpoint, not the worst tenth
+export TNS_END_PERCENT    = 100
