@@ -34,10 +34,19 @@ lappend figures [format "die %.1f x %.1f um" \
 # -----------------------------------------------------------------------------
 # Routing
 # -----------------------------------------------------------------------------
-if {[grt::design_is_routed]} {
-  lappend figures "routed every net"
-} else {
-  lappend figures "routed not every net"
+# A signal net with two or more pins must carry a routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins > 1 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+lappend figures "unrouted nets $unrouted"
+if {$unrouted > 0} {
   lappend failures "unrouted nets"
 }
 
@@ -92,3 +101,6 @@ if {[llength $failures] == 0} {
 } else {
   lappend figures "verdict fail: [join $failures {, }]"
 }
+
+puts "summary"
+puts [join $figures \n]
