@@ -24,6 +24,7 @@ module sdw_ordtab
     output logic [NumBooks-1:0] ordtab_ingress_clear_block,
 
     output logic [StashIdxW:0] ordtab_regs_stash_count,
+    output logic [StashIdxW:0] ordtab_regs_stash_high,
     output logic [       15:0] ordtab_regs_scrub_passes
 );
 
@@ -313,7 +314,8 @@ module sdw_ordtab
       .update_entry_s2         (stash_entry_s2),
       .clear_valid_s2          (stash_clear_s2),
       .clear_book_s2           (event_s2.book),
-      .ordtab_regs_stash_count (ordtab_regs_stash_count)
+      .ordtab_regs_stash_count (ordtab_regs_stash_count),
+      .ordtab_regs_stash_high  (ordtab_regs_stash_high)
   );
 
   // ---------------------------------------------------------------------------

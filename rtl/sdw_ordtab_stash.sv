@@ -29,7 +29,8 @@ module sdw_ordtab_stash
     input logic                     clear_valid_s2,
     input book_t                    clear_book_s2,
 
-    output logic [StashIdxW:0] ordtab_regs_stash_count
+    output logic [StashIdxW:0] ordtab_regs_stash_count,
+    output logic [StashIdxW:0] ordtab_regs_stash_high
 );
 
   // ---------------------------------------------------------------------------
@@ -135,7 +136,7 @@ module sdw_ordtab_stash
   end
 
   // ---------------------------------------------------------------------------
-  // Live count
+  // Live count and high water
   // ---------------------------------------------------------------------------
   logic [StashIdxW:0] live_count;
 
@@ -151,6 +152,14 @@ module sdw_ordtab_stash
       ordtab_regs_stash_count <= '0;
     end else if (live_count != ordtab_regs_stash_count) begin
       ordtab_regs_stash_count <= live_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ordtab_regs_stash_high <= '0;
+    end else if (live_count > ordtab_regs_stash_high) begin
+      ordtab_regs_stash_high <= live_count;
     end
   end
 

@@ -30,6 +30,7 @@ module sdw_regs
     input record_report_t                egress_regs_report,
     input logic                          sched_regs_refill,
     input logic           [ StashIdxW:0] ordtab_regs_stash_count,
+    input logic           [ StashIdxW:0] ordtab_regs_stash_high,
     input logic           [        15:0] ordtab_regs_scrub_passes,
     input logic                          ingress_regs_clear_wait,
     input logic                          sched_regs_slide,
@@ -335,25 +336,6 @@ module sdw_regs
   assign irq = |irq_status_word;
 
   // ---------------------------------------------------------------------------
-  // Stash level
-  // ---------------------------------------------------------------------------
-  // The flop takes the live count a cycle late, so the read takes the larger
-  // of the two and the high water is never below the live count
-  logic [StashCountW-1:0] stash_high_q;
-  logic [StashCountW-1:0] stash_high;
-
-  assign stash_high = (ordtab_regs_stash_count > stash_high_q) ? ordtab_regs_stash_count :
-                                                                 stash_high_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stash_high_q <= '0;
-    end else begin
-      stash_high_q <= stash_high;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
   // Epoch fields of books past the last are read as zero
@@ -383,7 +365,7 @@ module sdw_regs
       AddrIrqStatus:   apb_read_data = irq_status_word;
       AddrStashLevel: begin
         apb_read_data[StashCountW-1:0]           = ordtab_regs_stash_count;
-        apb_read_data[StashHighLsb+:StashCountW] = stash_high;
+        apb_read_data[StashHighLsb+:StashCountW] = ordtab_regs_stash_high;
       end
       AddrEpochLo:     apb_read_data = epoch_fields[EpochWordBooks-1:0];
       AddrEpochHi:     apb_read_data = epoch_fields[2*EpochWordBooks-1:EpochWordBooks];

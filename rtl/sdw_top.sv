@@ -56,6 +56,7 @@ module sdw_top
   logic                  ordtab_sched_valid_s3;
   level_event_t          ordtab_sched_event_s3;
   logic [StashIdxW:0]    ordtab_regs_stash_count;
+  logic [StashIdxW:0]    ordtab_regs_stash_high;
 
   logic                  sched_ladder_sel_valid_s2;
   book_t                 sched_ladder_sel_book_s2;
@@ -217,6 +218,7 @@ module sdw_top
     .ordtab_sched_valid_s3     (ordtab_sched_valid_s3),
     .ordtab_sched_event_s3     (ordtab_sched_event_s3),
     .ordtab_regs_stash_count   (ordtab_regs_stash_count),
+    .ordtab_regs_stash_high    (ordtab_regs_stash_high),
     .ordtab_ingress_clear_block(ordtab_ingress_clear_block),
     .ordtab_regs_scrub_passes  (ordtab_regs_scrub_passes)
   );
@@ -484,6 +486,7 @@ module sdw_top
     .egress_regs_report       (egress_regs_report),
     .sched_regs_refill        (sched_regs_refill),
     .ordtab_regs_stash_count  (ordtab_regs_stash_count),
+    .ordtab_regs_stash_high   (ordtab_regs_stash_high),
     .ordtab_regs_scrub_passes (ordtab_regs_scrub_passes),
     .ingress_regs_clear_wait  (ingress_regs_clear_wait),
     .sched_regs_slide         (sched_regs_slide),

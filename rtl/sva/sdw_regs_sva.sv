@@ -23,6 +23,7 @@ module sdw_regs_sva
 
     input record_report_t               egress_regs_report,
     input logic           [StashIdxW:0] ordtab_regs_stash_count,
+    input logic           [StashIdxW:0] ordtab_regs_stash_high,
     input logic                         sched_regs_ovf_lost,
 
     input logic                 counter_clear,
@@ -31,7 +32,6 @@ module sdw_regs_sva
     input logic [NumErrors-1:1] err_status_q,
     input logic [ ApbDataW-1:0] event_count_q   [NumEventCounters],
     input logic [ ApbDataW-1:0] error_count_q   [   NumErrors-1:1],
-    input logic [  StashIdxW:0] stash_high_q,
 
     input logic regs_egress_snap_start,
     input logic egress_regs_snap_busy,
@@ -108,7 +108,6 @@ module sdw_regs_sva
   // consequent at the start of the attempt.
   logic               history_valid;
   logic               counter_clear_prev;
-  logic [StashIdxW:0] stash_count_prev;
   logic [StashIdxW:0] stash_high_prev;
   logic               snap_busy_prev;
 
@@ -116,14 +115,12 @@ module sdw_regs_sva
     if (!rst_n) begin
       history_valid      <= 1'b0;
       counter_clear_prev <= 1'b0;
-      stash_count_prev   <= '0;
       stash_high_prev    <= '0;
       snap_busy_prev     <= 1'b0;
     end else begin
       history_valid      <= 1'b1;
       counter_clear_prev <= counter_clear;
-      stash_count_prev   <= ordtab_regs_stash_count;
-      stash_high_prev    <= stash_high_q;
+      stash_high_prev    <= ordtab_regs_stash_high;
       snap_busy_prev     <= egress_regs_snap_busy;
     end
   end
@@ -176,7 +173,8 @@ module sdw_regs_sva
 
   a_stash_high_water :
   assert property (@(posedge clk) disable iff (!rst_n)
-    history_valid |-> stash_high_q >= stash_count_prev && stash_high_q >= stash_high_prev);
+    history_valid |-> ordtab_regs_stash_high >= ordtab_regs_stash_count &&
+    ordtab_regs_stash_high >= stash_high_prev);
 
   a_slide_loss_sets_bit :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -83,6 +83,8 @@ module tb_regs;
   record_report_t                report;
   logic                          refill;
   logic           [ StashIdxW:0] stash_count;
+  logic           [ StashIdxW:0] stash_high;
+  logic           [ StashIdxW:0] stash_high_q;
   logic           [        15:0] scrub_passes;
   logic                          clear_wait;
   logic                          slide;
@@ -115,6 +117,7 @@ module tb_regs;
       .egress_regs_report      (report),
       .sched_regs_refill       (refill),
       .ordtab_regs_stash_count (stash_count),
+      .ordtab_regs_stash_high  (stash_high),
       .ordtab_regs_scrub_passes(scrub_passes),
       .ingress_regs_clear_wait (clear_wait),
       .sched_regs_slide        (slide),
@@ -147,6 +150,17 @@ module tb_regs;
   logic        model_snap_start;
   int          snap_starts_seen;
   int          snap_rejects;
+
+  // Order table high water, which includes the count of the same cycle
+  assign stash_high = (stash_count > stash_high_q) ? stash_count : stash_high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stash_high_q <= '0;
+    end else begin
+      stash_high_q <= stash_high;
+    end
+  end
 
   function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
