@@ -113,8 +113,18 @@ fail_all() {
 [ -f rtl/sdw.f ] && [ -f rtl/sdw_sva.f ] || fail_all "file list missing"
 rtl_files="-f rtl/sdw.f -f rtl/sdw_sva.f"
 
-# The slide tests probe the slide counter nets of sdw_top
-probe="+define+SDW_SLIDE_PROBE"
+# The slide tests probe the slide counter nets of sdw_top, the ladder fill
+# monitor the ladder's result and status, and one refill test the contexts of
+# the scheduler
+probe="+define+SDW_SLIDE_PROBE +define+SDW_UNIT_PROBE"
+
+# A netlist and its models replace the RTL and its checkers where DUT_FILES
+# names them, with the probes that DUT_PROBES names. gcc at -O2 needs about
+# ten times the time and memory of -O0 on a netlist, so OPT_FAST can lower it.
+if [ -n "${DUT_FILES:-}" ]; then
+  rtl_files=$DUT_FILES
+  probe=${DUT_PROBES:-}
+fi
 
 # The model object is not a make dependency of the binary, so relink always
 rm -f "$build/obj/tb_top"
@@ -149,7 +159,7 @@ long_processes=$(awk 'FNR == 1 { start = 0 }
   Vtb_top___024root__*.cpp)
 {
   echo "include Vtb_top.mk"
-  echo "OPT_FAST = -O2"
+  echo "OPT_FAST = ${OPT_FAST:--O2}"
   for file in $long_processes; do
     echo "${file%.cpp}.o: private OPT_FAST = \$(OPT_SLOW)"
     echo "${file%.cpp}.o: private VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)"

@@ -566,6 +566,9 @@ bit     switch_monitor_on = 1'b0;
 longint switch_chain_cuts = 0;
 string  switch_case_name  = "";
 
+// run.sh defines SDW_UNIT_PROBE only when the units keep their own nets, so
+// without it no cut is counted and the test fails
+`ifdef SDW_UNIT_PROBE
 always @(posedge clk) begin
   bit cut;
   bit kept_head;
@@ -589,6 +592,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 task automatic switch_quiet(int extra);
   while (!(source_empty() && !offer_active && scoreboard.outstanding() == 0)) @(posedge clk);

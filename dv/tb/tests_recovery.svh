@@ -166,6 +166,11 @@
     fill_waits[bs].delete(index);
   endfunction
 
+  // run.sh defines SDW_UNIT_PROBE only when the units keep their own nets.
+  // Without it the monitor is off and the refill figure reads -1.
+`ifdef SDW_UNIT_PROBE
+  localparam bit FillProbe = 1'b1;
+
   always @(posedge clk) begin
     ladder_result_t                    result;
     ladder_status_t [NumBookSides-1:0] status;
@@ -246,13 +251,20 @@
       fill_status_q = status;
     end
   end
+`else
+  localparam bit FillProbe = 1'b0;
+`endif
 
   function automatic int fill_remove_max();
-    return fill_max[FillRemove];
+    return FillProbe ? fill_max[FillRemove] : -1;
   endfunction
 
   function automatic void fill_report();
     longint now = cycle;
+    if (!FillProbe) begin
+      $display("INFO refill: ladder fill monitor off, the design keeps no ladder nets");
+      return;
+    end
     for (int bs = 0; bs < NumBookSides; bs++)
       for (int i = fill_waits[bs].size() - 1; i >= 0; i--) fill_close(bs, i, now);
     for (int kind = 0; kind < FillKinds; kind++)
