@@ -182,6 +182,19 @@ synth: synth-tools
 endif
 
 # -----------------------------------------------------------------------------
+# Gate-level checks
+# -----------------------------------------------------------------------------
+# The netlists of make synth, joined under the top's own netlist: reset from
+# unknown state in Icarus and one top-level test in Verilator
+GATE_NETLISTS := $(foreach unit,glue $(SYNTH_UNITS) $(SYNTH_PARTS),$(SYNTH_WORK)/$(unit)/netlist.v)
+
+.PHONY: gate
+
+gate: $(GATE_NETLISTS)
+	@echo "gate: dv/gate/run.sh (logs in $(BUILD)/gate)"
+	@BUILD_DIR=$(CURDIR)/$(BUILD)/gate dv/gate/run.sh $^
+
+# -----------------------------------------------------------------------------
 # Mutants
 # -----------------------------------------------------------------------------
 # JOBS cores in all, MUTANT_TEST_JOBS of them for each check (2 by default),
