@@ -356,6 +356,19 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        switch meets the end of an engine's slide. STATUS.CLEAR_WAIT falls a
        cycle after SCRUB_STATUS counts the pass that ends the wait. These
        were found by reading the RTL and have not been run.
+   * - K59
+     - ``make gate`` has not passed on the whole block, so the release
+       requirement that the netlist passes one top-level test and leaves
+       reset with every control output known is unmet.
+     - The last ``make synth`` left no netlist of ``sdw_ladder``,
+       ``sdw_sched`` or the refill context, because abc was killed on the
+       ladder. Scaled from the unit netlists, the Icarus compile of the
+       1,794,346 cells needs about 19 GB and the Verilator build 32 to 47 GB,
+       against the 8 GB limit of each step, so both steps would fail even
+       with every netlist present. The test step passed ``reset`` with the
+       top, ``sdw_regs``, ``sdw_ingress`` and ``sdw_deep`` as netlists and
+       the other units in RTL. The reset step has not run on any part of the
+       block, because Icarus cannot read the RTL of the missing units.
 
 Closed Items
 ============

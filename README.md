@@ -115,6 +115,10 @@ full input rate their backlog holds the input off and delays other books
 | Wait of a refill read or overflow search                      | bounded           | at most 15 cycles, asserted in every test |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, `stop_snapshot`) |
 
+`make gate` simulates the joined netlists of `make synth`, from unknown state
+through reset in Icarus and in the top-level test `reset` in Verilator
+(`syn/README.rst`, section 5). It has not passed on the whole block (K59).
+
 `make synth` synthesizes each unit alone and times the joined netlist at the
 ASAP7 slow corner. The result for the current design is given in the table
 below.
