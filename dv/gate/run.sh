@@ -44,7 +44,7 @@ fail_all() {
 [ -n "${FLOW_HOME:-}" ] || fail_all "FLOW_HOME must name the OpenROAD flow directory"
 [ ${#netlists[@]} -gt 0 ] || fail_all "no netlist given"
 for netlist in "${netlists[@]}"; do
-  [ -s "$netlist" ] || fail_all "netlist $netlist missing"
+  [ -s "$netlist" ] || fail_all "netlist $netlist missing or empty"
 done
 for tool in iverilog vvp verilator yosys /usr/bin/time; do
   command -v "$tool" > /dev/null || fail_all "$tool not found"
