@@ -367,13 +367,13 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        against the 8 GB limit of each step, so both steps would fail even
        with every netlist present. The test step passed ``reset`` with the
        top, ``sdw_regs``, ``sdw_ingress`` and ``sdw_deep`` as netlists and
-       the other units in RTL. The reset step has not run on any part of the
-       block, because Icarus cannot read the RTL of the missing units. It is
-       expected to fail on ``m_axis_tlast``, which is read from the unreset
-       storage of the output bank (``sdw_fifo``) and so stays unknown after
-       reset until a record is written. The ``sdw_egress`` netlist alone in
-       Icarus, with its inputs at 0, showed ``m_axis_tlast`` unknown and
-       ``m_axis_tvalid`` at 0 for 500 cycles after release.
+       the other units in RTL. The reset step ran with the top,
+       ``sdw_regs``, ``sdw_ingress``, ``sdw_egress`` and ``sdw_ordtab`` as
+       netlists and the other units' outputs tied to 0, and failed on
+       ``m_axis_tlast`` alone, which was unknown in every cycle of reset and
+       of the 8,256 cycles after release. It is read from the unreset storage
+       of the output bank (``sdw_fifo``), so it stays unknown until a record
+       is written, and the whole block is expected to fail the same way.
 
 Closed Items
 ============
