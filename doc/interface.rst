@@ -735,9 +735,10 @@ field then saturates at 511.
 Reset and Initialization
 ========================
 
-While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
-``pslverr`` and ``irq`` are low and every register holds its reset value (0
-except ID and VERSION). After ``rst_n`` rises the order table writes every set
+While ``rst_n`` is low, ``s_axis_tready``, ``m_axis_tvalid``,
+``m_axis_tlast``, ``pready``, ``pslverr`` and ``irq`` are low and every
+register holds its reset value (0 except ID and VERSION). ``m_axis_tlast`` is
+also low in every other cycle in which ``m_axis_tvalid`` is low. After ``rst_n`` rises the order table writes every set
 invalid, which takes 8,192 cycles, then STATUS.INIT_DONE rises and
 ``s_axis_tready`` rises in the next cycle. APB accesses are served from the
 first cycle after reset. Every book starts empty, valid, disarmed and at epoch

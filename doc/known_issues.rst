@@ -371,9 +371,9 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        ``sdw_regs``, ``sdw_ingress``, ``sdw_egress`` and ``sdw_ordtab`` as
        netlists and the other units' outputs tied to 0, and failed on
        ``m_axis_tlast`` alone, which was unknown in every cycle of reset and
-       of the 8,256 cycles after release. It is read from the unreset storage
-       of the output bank (``sdw_fifo``), so it stays unknown until a record
-       is written, and the whole block is expected to fail the same way.
+       of the 8,256 cycles after release, because it was read from the
+       unreset storage of the output bank. It is now held low while
+       ``m_axis_tvalid`` is low, and the reset step has not been run again.
 
 Closed Items
 ============

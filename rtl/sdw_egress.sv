@@ -346,7 +346,8 @@ module sdw_egress
   end
 
   assign m_axis_tvalid = !bank_empty[read_bank_q];
-  assign m_axis_tlast  = bank_pop_data[read_bank_q][BeatW];
+  // The bank storage is not reset, so the last flag is held low without a beat
+  assign m_axis_tlast  = m_axis_tvalid && bank_pop_data[read_bank_q][BeatW];
   assign m_axis_tdata  = bank_pop_data[read_bank_q][BeatW-1:0];
 
   // ---------------------------------------------------------------------------

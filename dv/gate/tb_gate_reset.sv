@@ -102,15 +102,13 @@ module tb_gate_reset;
     end
   endfunction
 
-  // The outputs that the specification holds low in reset
+  // The specification holds every control output low in reset
   function automatic void check_low(string where);
     for (int unsigned index = 0; index < Controls; index++) begin
-      if (index != 3) begin
-        checks++;
-        if (control[index] !== 1'b0) begin
-          faults++;
-          report($sformatf("%s is %b, not 0, %s", control_name(index), control[index], where));
-        end
+      checks++;
+      if (control[index] !== 1'b0) begin
+        faults++;
+        report($sformatf("%s is %b, not 0, %s", control_name(index), control[index], where));
       end
     end
   endfunction

@@ -47,6 +47,9 @@ module sdw_egress_sva
   a_tlast_held :
   assert property (m_axis_tvalid && !m_axis_tready |=> $stable(m_axis_tlast));
 
+  a_tlast_low_without_beat :
+  assert property (@(posedge clk) disable iff (1'b0) !m_axis_tvalid |-> !m_axis_tlast);
+
   a_valid_reset :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> !m_axis_tvalid);
 
