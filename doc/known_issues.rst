@@ -367,13 +367,12 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        against the 8 GB limit of each step, so both steps would fail even
        with every netlist present. The test step passed ``reset`` with the
        top, ``sdw_regs``, ``sdw_ingress`` and ``sdw_deep`` as netlists and
-       the other units in RTL. The reset step ran with the top,
+       the other units in RTL. The reset step passed with the top,
        ``sdw_regs``, ``sdw_ingress``, ``sdw_egress`` and ``sdw_ordtab`` as
-       netlists and the other units' outputs tied to 0, and failed on
-       ``m_axis_tlast`` alone, which was unknown in every cycle of reset and
-       of the 8,256 cycles after release, because it was read from the
-       unreset storage of the output bank. It is now held low while
-       ``m_axis_tvalid`` is low, and the reset step has not been run again.
+       netlists synthesized from commit 64b39fe and the outputs of
+       ``sdw_ovf``, ``sdw_deep``, ``sdw_ladder`` and ``sdw_sched`` tied
+       to 0, with every control output known in reset and for the 8,256
+       cycles after release.
 
 Closed Items
 ============
