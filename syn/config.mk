@@ -40,6 +40,14 @@ export ADDITIONAL_LIBS    = $(foreach macro,$(SDW_MACROS),$(LIB_DIR)/$(macro).li
 export GDS_ALLOW_EMPTY    = fake.*
 export MACRO_PLACE_HALO   = 2 2
 
+# The register-file tiles of the deep store are 8.4 um wide, and tiles placed
+# 4 um apart left the cells on their pins no row to be legalized in, so they
+# are spread with channels of rows between them
+ifeq ($(DESIGN_NAME),sdw_deep)
+export MACRO_PLACE_HALO   = 8 2
+export MACRO_BLOCKAGE_HALO = 2
+endif
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
