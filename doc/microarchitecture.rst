@@ -183,24 +183,29 @@ slots of no fixed order, and every field of a slot or of the context is a
 register written under its own enable. The rank of each slot is found by
 comparing the six pairs of slot keys, so the first two levels (the next
 append), the best unread level of each bank and the deepest level come from
-one-hot selects rather than from a sorted list.
+one-hot selects rather than from a sorted list. A read returns one cycle
+after its issue to the slot that issued it, which is marked for that cycle,
+so the return compares no key. A slot reloaded in the issue cycle drops the
+mark and ignores the return.
 
 Each event pass is applied to every context of its book side in the same
 cycle. A change at a slot's key is added to the slot, or to the changes that
-its outstanding read will miss, and a known level that empties frees its
-slot. A new level inside the context's range takes a free slot. When all four
-are taken, the new level replaces the deepest one if it is better and the
+its outstanding read will miss, and a known level that empties frees its slot.
+The two changes of a pass have different keys and every slot lies after its
+context's search key, so a slot takes at most one change and no sum of the two
+is formed. A new level inside the context's range takes a free slot. When all
+four are taken, the new level replaces the deepest one if it is better and the
 context is capped at the level it could not keep. When the bitmap result
 arrives, the found keys take the slots, and of the levels created while the
 search was in flight the best two are kept when they fit beside the found
 ones, and otherwise only the best one. The context is capped at the first
 created level it does not keep. A stream of new levels just past the horizon
-therefore still lets every search hand over at least one level. A search then follows from a
-capped context's last level while it drains, once the side's ladder holds
-fewer than 34 levels. A full side leaves the spare contexts to other sides. A
-context is reissued only when its search key no longer equals the ladder's
-horizon, when its book is cleared, when it is evicted because all eight are
-busy, or when all its levels emptied while more may exist.
+therefore still lets every search hand over at least one level. A search then
+follows from a capped context's last level while it drains, once the side's
+ladder holds fewer than 34 levels. A full side leaves the spare contexts to
+other sides. A context is reissued only when its search key no longer equals
+the ladder's horizon, when its book is cleared, when it is evicted because all
+eight are busy, or when all its levels emptied while more may exist.
 
 The commit of an event pass depends on the wrap flag of slot A, which leaves
 the level store late in the cycle. The contexts therefore take every pass

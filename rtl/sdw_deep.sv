@@ -61,13 +61,15 @@ module sdw_deep
     // Refill level read
     input  logic       sched_deep_read_valid,
     input  book_side_t sched_deep_read_side,
+    // Only the slot bits address the store
+    /* verilator lint_off UNUSEDSIGNAL */
     input  key_t       sched_deep_read_key,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic       sched_deep_read_forward,
     output logic       deep_sched_read_grant,
     output bank_mask_t deep_sched_read_bank_busy,
     output logic       deep_sched_read_valid_r1,
     output book_side_t deep_sched_read_side_r1,
-    output key_t       deep_sched_read_key_r1,
     output qty_t       deep_sched_read_qty_r1,
     output count_t     deep_sched_read_count_r1
 );
@@ -468,6 +470,7 @@ module sdw_deep
   // Refill read return
   // ---------------------------------------------------------------------------
   logic         read_forward_r1;
+  slot_t        read_slot_r1;
   level_addr_t  read_addr_r1;
   store_level_t read_stored_r1;
   store_level_t read_level_r1;
@@ -483,18 +486,18 @@ module sdw_deep
   always_ff @(posedge clk) begin
     if (refill_read) begin
       deep_sched_read_side_r1 <= sched_deep_read_side;
-      deep_sched_read_key_r1  <= sched_deep_read_key;
+      read_slot_r1            <= sched_deep_read_key[SlotW-1:0];
       read_forward_r1         <= sched_deep_read_forward;
     end
   end
 
-  assign read_addr_r1 = {deep_sched_read_side_r1, deep_sched_read_key_r1[SlotW-1:0]};
+  assign read_addr_r1 = {deep_sched_read_side_r1, read_slot_r1};
 
   // The write made before the read cycle is always taken, and the write of
   // the read cycle only when asked for
   assign read_stored_r1 = forward_level(
       read_addr_r1,
-      bank_rdata[deep_sched_read_key_r1[0]],
+      bank_rdata[read_slot_r1[0]],
       prior_valid_q,
       prior_level_addr_q,
       prior_level_data_q

@@ -85,7 +85,6 @@ module sdw_sched
     input  bank_mask_t deep_sched_read_bank_busy,
     input  logic       deep_sched_read_valid_r1,
     input  book_side_t deep_sched_read_side_r1,
-    input  key_t       deep_sched_read_key_r1,
     input  qty_t       deep_sched_read_qty_r1,
     input  count_t     deep_sched_read_count_r1,
 
@@ -523,7 +522,6 @@ module sdw_sched
       .deep_refill_read_bank_busy   (deep_sched_read_bank_busy),
       .deep_refill_read_valid_r1    (deep_sched_read_valid_r1 && !slide_read_r1 && !snap_read_r1),
       .deep_refill_read_side_r1     (deep_sched_read_side_r1),
-      .deep_refill_read_key_r1      (deep_sched_read_key_r1),
       .deep_refill_read_qty_r1      (deep_sched_read_qty_r1),
       .deep_refill_read_count_r1    (deep_sched_read_count_r1),
       .refill_sched_sel_valid       (refill_sel_valid),

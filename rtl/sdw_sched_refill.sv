@@ -74,7 +74,6 @@ module sdw_sched_refill
     input  bank_mask_t deep_refill_read_bank_busy,
     input  logic       deep_refill_read_valid_r1,
     input  book_side_t deep_refill_read_side_r1,
-    input  key_t       deep_refill_read_key_r1,
     input  qty_t       deep_refill_read_qty_r1,
     input  count_t     deep_refill_read_count_r1,
 
@@ -980,7 +979,6 @@ module sdw_sched_refill
         .refill_ctx_read_issue(ctx_read_issue[i]),
         .refill_ctx_read_bank(read_pick_bank),
         .refill_ctx_read_return(ctx_read_return[i]),
-        .refill_ctx_read_key(deep_refill_read_key_r1),
         .refill_ctx_read_qty(deep_refill_read_qty_r1),
         .refill_ctx_read_count(deep_refill_read_count_r1),
         .refill_ctx_kill(ctx_kill[i]),

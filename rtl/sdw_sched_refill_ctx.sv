@@ -57,7 +57,6 @@ module sdw_sched_refill_ctx
     input logic   refill_ctx_read_issue,
     input logic   refill_ctx_read_bank,
     input logic   refill_ctx_read_return,
-    input key_t   refill_ctx_read_key,
     input qty_t   refill_ctx_read_qty,
     input count_t refill_ctx_read_count,
 
@@ -237,7 +236,9 @@ module sdw_sched_refill_ctx
                        refill_ctx_last_change1.valid;
   end
 
-  // Changes of the pass at each slot
+  // Changes of the pass at each slot. The two changes of a pass have
+  // different keys, and every slot lies after the search key, so a key match
+  // alone finds the one change of a slot.
   slot_mask_t               slot_hit;
   qty_t       [Entries-1:0] slot_dqty;
   count_t     [Entries-1:0] slot_dcount;
@@ -251,13 +252,11 @@ module sdw_sched_refill_ctx
       slot_dcount[s]      = '0;
       slot_last_dqty[s]   = '0;
       slot_last_dcount[s] = '0;
-      for (int c = 0; c < 2; c++) begin
-        if (pass_use[c] && slot_valid_q[s] && (pass_change[c].key == slot_key_q[s]) && key_lt(
-                search_q, pass_change[c].key
-            )) begin
+      for (int c = 1; c >= 0; c--) begin
+        if (pass_use[c] && slot_valid_q[s] && (pass_change[c].key == slot_key_q[s])) begin
           slot_hit[s]    = 1'b1;
-          slot_dqty[s]   = slot_dqty[s] + pass_change[c].dqty[QtyW-1:0];
-          slot_dcount[s] = slot_dcount[s] + count_delta(pass_change[c].dcount);
+          slot_dqty[s]   = pass_change[c].dqty[QtyW-1:0];
+          slot_dcount[s] = count_delta(pass_change[c].dcount);
         end
       end
       if (last_hit_side[0] && (refill_ctx_last_change0.key == slot_key_q[s])) begin
@@ -308,6 +307,7 @@ module sdw_sched_refill_ctx
   slot_mask_t [LevelBanks-1:0] bank_unread_best;
   slot_mask_t [LevelBanks-1:0] slot_in_bank;
   slot_mask_t                  read_pick;
+  slot_mask_t                  read_out_q;
   slot_mask_t                  read_back;
 
   always_comb begin
@@ -326,8 +326,8 @@ module sdw_sched_refill_ctx
   always_comb begin
     read_pick = refill_ctx_read_issue ? bank_unread_best[refill_ctx_read_bank] : '0;
     for (int s = 0; s < Entries; s++) begin
-      read_back[s] = refill_ctx_read_return && slot_valid_q[s] && slot_issued_q[s] &&
-                     !slot_known_q[s] && (slot_key_q[s] == refill_ctx_read_key);
+      read_back[s] = refill_ctx_read_return && read_out_q[s] && slot_valid_q[s] &&
+                     slot_issued_q[s] && !slot_known_q[s];
     end
   end
 
@@ -530,14 +530,18 @@ module sdw_sched_refill_ctx
     merge_cap_valid = cap_valid_q;
     merge_cap_key   = cap_key_q;
     for (int f = 0; f < 2; f++) begin
-      merge_qty[f]   = merge_level[f].qty;
-      merge_count[f] = merge_level[f].count;
-      for (int c = 0; c < 2; c++) begin
+      qty_t   dqty;
+      count_t dcount;
+      dqty   = '0;
+      dcount = '0;
+      for (int c = 1; c >= 0; c--) begin
         if (pass_use[c] && (pass_change[c].key == merge_level[f].key)) begin
-          merge_qty[f]   = merge_qty[f] + pass_change[c].dqty[QtyW-1:0];
-          merge_count[f] = merge_count[f] + count_delta(pass_change[c].dcount);
+          dqty   = pass_change[c].dqty[QtyW-1:0];
+          dcount = count_delta(pass_change[c].dcount);
         end
       end
+      merge_qty[f]   = merge_level[f].qty + dqty;
+      merge_count[f] = merge_level[f].count + dcount;
     end
     if (merge && pass_use[0] && (pass_change[0].dcount == 2'b01) &&
         (pass_change[0].key != merge_level[0].key) && (pass_change[0].key != merge_level[1].key) &&
@@ -738,6 +742,17 @@ module sdw_sched_refill_ctx
       slot_valid_q <= '0;
     end else begin
       slot_valid_q <= slot_valid_next;
+    end
+  end
+
+  // A read returns one cycle after its issue. The slot that issued it is
+  // marked, so the return needs no key compare, and a reload of the slot in
+  // the issue cycle drops the mark.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_out_q <= '0;
+    end else begin
+      read_out_q <= read_pick & ~slot_load;
     end
   end
 

@@ -171,7 +171,6 @@ module sdw_top
   bank_mask_t    deep_sched_read_bank_busy;
   logic          deep_sched_read_valid_r1;
   book_side_t    deep_sched_read_side_r1;
-  key_t          deep_sched_read_key_r1;
   qty_t          deep_sched_read_qty_r1;
   count_t        deep_sched_read_count_r1;
 
@@ -286,7 +285,6 @@ module sdw_top
     .deep_sched_read_bank_busy    (deep_sched_read_bank_busy),
     .deep_sched_read_valid_r1     (deep_sched_read_valid_r1),
     .deep_sched_read_side_r1      (deep_sched_read_side_r1),
-    .deep_sched_read_key_r1       (deep_sched_read_key_r1),
     .deep_sched_read_qty_r1       (deep_sched_read_qty_r1),
     .deep_sched_read_count_r1     (deep_sched_read_count_r1),
     .sched_ovf_op_valid           (sched_ovf_op_valid),
@@ -394,7 +392,6 @@ module sdw_top
     .deep_sched_read_bank_busy    (deep_sched_read_bank_busy),
     .deep_sched_read_valid_r1     (deep_sched_read_valid_r1),
     .deep_sched_read_side_r1      (deep_sched_read_side_r1),
-    .deep_sched_read_key_r1       (deep_sched_read_key_r1),
     .deep_sched_read_qty_r1       (deep_sched_read_qty_r1),
     .deep_sched_read_count_r1     (deep_sched_read_count_r1)
   );

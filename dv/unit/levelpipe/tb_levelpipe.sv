@@ -91,7 +91,6 @@ module tb_levelpipe;
   bank_mask_t                        read_bank_busy;
   logic                              read_valid_r1;
   book_side_t                        read_side_r1;
-  key_t                              read_key_r1;
   qty_t                              read_qty_r1;
   count_t                            read_count_r1;
 
@@ -157,7 +156,6 @@ module tb_levelpipe;
     .deep_sched_read_bank_busy    (read_bank_busy),
     .deep_sched_read_valid_r1     (read_valid_r1),
     .deep_sched_read_side_r1      (read_side_r1),
-    .deep_sched_read_key_r1       (read_key_r1),
     .deep_sched_read_qty_r1       (read_qty_r1),
     .deep_sched_read_count_r1     (read_count_r1),
     .sched_ovf_op_valid           (ovf_op_valid),
@@ -264,7 +262,6 @@ module tb_levelpipe;
     .deep_sched_read_bank_busy    (read_bank_busy),
     .deep_sched_read_valid_r1     (read_valid_r1),
     .deep_sched_read_side_r1      (read_side_r1),
-    .deep_sched_read_key_r1       (read_key_r1),
     .deep_sched_read_qty_r1       (read_qty_r1),
     .deep_sched_read_count_r1     (read_count_r1)
   );

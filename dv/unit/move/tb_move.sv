@@ -275,7 +275,6 @@ module tb_move;
   key_t       [       3:0]   find_keys_f3;
   bank_mask_t                read_bank_busy;
   book_side_t                read_side_r1;
-  key_t                      read_key_r1;
   logic       [OvfIdxW:0]    ovf_occupancy;
   logic       [OvfIdxW:0]    ovf_high_water;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -331,7 +330,6 @@ module tb_move;
       .deep_sched_read_bank_busy   (read_bank_busy),
       .deep_sched_read_valid_r1    (read_valid_r1),
       .deep_sched_read_side_r1     (read_side_r1),
-      .deep_sched_read_key_r1      (read_key_r1),
       .deep_sched_read_qty_r1      (read_qty_r1),
       .deep_sched_read_count_r1    (read_count_r1)
   );
