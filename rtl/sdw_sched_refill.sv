@@ -197,11 +197,24 @@ module sdw_sched_refill
   logic            found_exhausted_q;
   key_t [     3:0] found_keys_q;
 
+  // The owners of a result are decoded as it arrives. The partner of a
+  // searching context cannot change before its result.
+  logic [NumContexts-1:0] found_first_q;
+  logic [NumContexts-1:0] found_second_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      found_valid_q <= 1'b0;
+      found_valid_q  <= 1'b0;
+      found_first_q  <= '0;
+      found_second_q <= '0;
     end else begin
       found_valid_q <= deep_refill_find_valid_f3;
+      for (int i = 0; i < NumContexts; i++) begin
+        found_first_q[i] <= deep_refill_find_valid_f3 && (deep_refill_find_tag_f3 == CtxW'(i));
+        found_second_q[i] <= deep_refill_find_valid_f3 &&
+                             ctx_partner_valid[deep_refill_find_tag_f3] &&
+                             (ctx_partner[deep_refill_find_tag_f3] == CtxW'(i));
+      end
     end
   end
 
@@ -886,9 +899,8 @@ module sdw_sched_refill
   always_comb begin
     for (int i = 0; i < NumContexts; i++) begin
       ctx_issue[i] = issue && (((free_ctx == CtxW'(i))) || (pair_wanted && (pair_ctx == CtxW'(i))));
-      ctx_found_first[i] = found_valid_q && (found_tag_q == CtxW'(i));
-      ctx_found_second[i] = found_valid_q && ctx_partner_valid[found_tag_q] &&
-                            (ctx_partner[found_tag_q] == CtxW'(i));
+      ctx_found_first[i] = found_first_q[i];
+      ctx_found_second[i] = found_second_q[i];
       ctx_read_issue[i] = read_issue && (read_pick_ctx == CtxW'(i));
       ctx_read_return[i]  = deep_refill_read_valid_r1 && (read_ctx_q == CtxW'(i)) &&
                             (deep_refill_read_side_r1 == ctx_side[i]);
