@@ -9,6 +9,7 @@ rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_deep_sva.sv
 rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_sched_refill_sva.sv
+rtl/sva/sdw_sched_refill_ctx_sva.sv
 rtl/sva/sdw_ovf_sva.sv
 rtl/sva/sdw_snap_sva.sv
 rtl/sva/sdw_snap_queue_sva.sv

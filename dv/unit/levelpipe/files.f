@@ -26,6 +26,7 @@ rtl/sva/sdw_ladder_sva.sv
 rtl/sva/sdw_ladder_status_sva.sv
 rtl/sva/sdw_sched_sva.sv
 rtl/sva/sdw_sched_refill_sva.sv
+rtl/sva/sdw_sched_refill_ctx_sva.sv
 rtl/sva/sdw_sched_slide_sva.sv
 rtl/sva/sdw_sched_wait_sva.sv
 rtl/sva/sdw_move_ctx_sva.sv
