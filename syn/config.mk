@@ -42,9 +42,9 @@ export MACRO_PLACE_HALO   = 2 2
 
 # The register-file tiles of the deep store are 8.4 um wide, and tiles placed
 # 4 um apart left the cells on their pins no row to be legalized in, so they
-# are spread with channels of rows between them
+# are spread with 4 um of rows between them
 ifeq ($(DESIGN_NAME),sdw_deep)
-export MACRO_PLACE_HALO   = 8 2
+export MACRO_PLACE_HALO   = 4 2
 export MACRO_BLOCKAGE_HALO = 2
 endif
 
