@@ -83,7 +83,7 @@ reasoning or by a probe. Each line gives the reason. Figures come from
      - The whole block misses the 400 MHz clock in synthesis.
      - ``make synth`` synthesizes each unit alone, the refill context apart
        from the scheduler, and times the joined netlist at the ASAP7 slow
-       corner. On the current design it gives 1,794,346 cells, 182,093
+       corner. On the RTL of commit 2701b07 it gave 1,794,346 cells, 182,093
        flops, 1,176 RAM macros and 911,661 um². The worst flop-to-flop slack
        is -2,373.7 ps, from the registered side of the level store's S+5
        result (``a_side_s5``) into the returned-level registers of every
@@ -94,8 +94,18 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        so those figures are pessimistic, but all three run through the refill
        contexts' multiplexers and need an RTL change. Inputs to flops have
        +896.5 ps and flops to outputs +833.9 ps. The first run, on the
-       design of the previous round, failed on the same paths. ``make pnr``
-       does not exist yet. This item has had more than two attempts.
+       design of the previous round, failed on the same paths. The whole
+       block has not been synthesized again since. The last run stopped when
+       abc was killed for memory on ``sdw_ladder`` beside the layouts, and
+       the units changed since then (``sdw_regs``, ``sdw_ordtab``,
+       ``sdw_egress`` and the top) were synthesized again by the unit rules
+       only. Two later refill changes (a slot mark on each read in flight and
+       owner flags decoded as a find-next result arrives) were timed at the
+       reduced size only, where ``make synth TOP=sdw_sched SDW_SIZE=reduced``
+       gives -1,730.8 ps flop to flop, -2,428.0 ps input to flop and
+       -1,257.2 ps flop to output, against -1,963.9, -2,548.4 and -1,382.0 ps
+       before them. abc moves these figures by about 100 ps from run to run.
+       This item has had more than two attempts.
    * - K5
      - Coverage and formal proofs are not built, and two mutants are waived
        without a decided proof.
@@ -373,6 +383,27 @@ reasoning or by a probe. Each line gives the reason. Figures come from
        ``sdw_ovf``, ``sdw_deep``, ``sdw_ladder`` and ``sdw_sched`` tied
        to 0, with every control output known in reset and for the 8,256
        cycles after release.
+   * - K60
+     - ``make pnr`` fails, because not every unit has a layout that meets
+       the requirements.
+     - ``make pnr`` lays out the eight units alone, two at full size and six
+       at the reduced size (synthesis notes, Layout section). ``sdw_regs``
+       and ``sdw_ingress`` pass at full size and ``sdw_ovf`` at the reduced size. The ladder is
+       routed with no router violation but misses setup at WC by 9.8 ps,
+       into its pass result register. The other units have no final layout.
+       The egress (+3.9 ps setup after global route) was not routed in time,
+       because the detailed router
+       needs more than 17 GB for about 60,000 cells and the 23 GB machine
+       routes one such unit at a time. The order table misses after clock
+       tree synthesis (-557.2 ps setup and -759.9 ps hold at its RAM tiles,
+       whose clock arrives about 440 ps after that of the flops driving
+       them). The deep store misses there too (-304.0 ps, from ``a_side_s5``
+       to the ``deep_sched_a_qty_s5`` output), and detailed placement first
+       failed beside its register-file tiles until they were spaced apart.
+       The reduced scheduler is 355,410 cells in synthesis with -2,428.0 ps
+       (K4) and was not laid out. The register block's first layout missed
+       setup by 43.0 ps on the stash high water's compare between an input
+       and ``prdata``, and the high water moved into the order table.
 
 Closed Items
 ============

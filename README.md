@@ -76,8 +76,14 @@ latch, combinational loop or undriven net. `make mutants` applies each of the
 the check its row names, and it fails when a row that is not waived survives or
 ends in an error. `.ci/run` installs what is missing and runs the same command.
 In a clean clone with an empty HOME on an 8-core machine that was also
-running `make synth` on 3 cores it took 14 minutes, of which `make test` took
-8 and `make mutants` 5.
+running a layout on 4 cores it took 27 minutes, of which `make test` took 17
+and `make mutants` 9.
+
+`make synth`, then `make pnr`, and `make gate` run outside the test command.
+They need the OpenROAD flow scripts in `FLOW_HOME` with their ASAP7 platform,
+and `make gate` also needs Icarus Verilog. `JOBS` sets the threads of each
+flow and `PNR_CORES` those of each layout. The detailed router of one
+reduced-size unit needs up to about 17 GB (`syn/README.rst`, section 6).
 
 ## Measured results
 
@@ -115,10 +121,6 @@ full input rate their backlog holds the input off and delays other books
 | Wait of a refill read or overflow search                      | bounded           | at most 15 cycles, asserted in every test |
 | Snapshot walks ending with the consumer's book exact          | all               | every walk, after each phase and through the 500-level drain (`snapshot`, `stop_snapshot`) |
 
-`make gate` simulates the joined netlists of `make synth`, from unknown state
-through reset in Icarus and in the top-level test `reset` in Verilator
-(`syn/README.rst`, section 5). It has not passed on the whole block (K59).
-
 `make synth` synthesizes each unit alone and times the joined netlist at the
 ASAP7 slow corner. The result for the current design is given in the table
 below.
@@ -131,8 +133,37 @@ below.
 | Worst setup slack, into a RAM macro | 0 ps or more | -16,631.8 ps, refill context key to a level store read address (K4) |
 | Worst setup slack, inputs and outputs | 0 ps or more | +896.5 ps and +833.9 ps                  |
 
-Paths that end on RAM macro pins are listed apart by `syn/report.sh`,
-because synthesis does not buffer them, and they are timed only after
-placement, which is not built yet. Coverage and formal proofs are not built.
+These figures are from the RTL of commit 2701b07 (K4). Paths that end on RAM
+macro pins are listed apart by `syn/report.sh`, because synthesis does not
+buffer them.
+
+`make pnr` lays out each of the eight units below `sdw_top` alone with the
+stock OpenROAD flow, from one config and the block's SDC. `sdw_regs` and
+`sdw_ingress` are laid out at full size, and the six units past 40,000
+cells at the reduced size of `SDW_REDUCED` (2 books, 8 visible ladder levels,
+1,024 window keys, 512 order-table sets per half, 4 stash and 32 overflow
+entries). A unit passes with every net routed, no router violation and no
+negative setup or hold slack at the WC and BC corners. `make pnr` fails
+until every unit passes (K60). `syn/README.rst`, section 6, gives the
+method and every figure.
+
+The table below gives the last `make pnr` result of each unit. The target of
+every row is every net routed, no router violation, and no negative setup or
+hold slack at the WC and BC corners.
+
+| Unit, size, cells                  | Measured                                                        |
+|------------------------------------|-----------------------------------------------------------------|
+| `sdw_regs`, full, 6,008            | passes: setup +11.0 ps WC, +281.1 ps BC; hold +13.2 ps WC, +40.2 ps BC |
+| `sdw_ingress`, full, 22,260        | passes: setup +50.0 ps WC, +292.6 ps BC; hold +47.1 ps WC, +37.6 ps BC |
+| `sdw_ovf`, reduced, 47,299         | passes: setup +307.6 ps WC, +990.0 ps BC; hold +50.7 ps WC, +41.1 ps BC |
+| `sdw_ladder`, reduced, 62,542      | fails: routed, no router violation, setup -9.8 ps WC (K60)      |
+| `sdw_egress`, reduced, 50,930      | not routed; setup +3.9 ps WC after global route (K60)           |
+| `sdw_ordtab`, reduced, 41,507      | fails: setup -557.2 ps, hold -759.9 ps WC after clock tree (K60) |
+| `sdw_deep`, reduced, 51,839        | fails: setup -304.0 ps WC after clock tree (K60)                |
+| `sdw_sched`, reduced, 355,410      | not laid out; -2,428.0 ps WC in synthesis (K4, K60)             |
+
+`make gate` simulates the joined netlists of `make synth`, from unknown state
+through reset in Icarus and in the top-level test `reset` in Verilator
+(`syn/README.rst`, section 5). It has not passed on the whole block (K59). Coverage and formal proofs are not built.
 `make mutants` kills or waives every row of the mutant table, with M12 and
 M26 waived as equivalent by argument and their proofs undecided (K5).
